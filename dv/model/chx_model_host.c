@@ -57,6 +57,7 @@ typedef struct vio_expect {
 
 #define VIO_KEEP 64
 #define ORPHAN_LINE 0xfffff0ull
+#define INJECT_MAX 8
 
 typedef struct queue {
   message_t *items;
@@ -108,7 +109,12 @@ static struct {
   int vio_opcode;
   int vio_tag;
   long long vio_line;
-} script = {0, 0, MSNP_INV, -1, -1, 0, 0, 0, 1, -1, 0, 0, -1, -1, -1};
+  int snoop_gap;
+  int snoop_more[INJECT_MAX];
+  int snoop_more_count;
+  int peer;
+  int peer_ahead;
+} script = {0, 0, MSNP_INV, -1, -1, 0, 0, 0, 1, -1, 0, 0, -1, -1, -1, -1, {0}, 0, 0, 0};
 
 /* Line work list */
 static void work_add(line_t *line) {
@@ -517,7 +523,9 @@ static void finish_host_txn(uint64_t now, line_t *line, txn_t *txn) {
     }
     case TXN_SNOOP_ONLY:
     case TXN_SNOOP_RAW:
-      if (line->dut_dir != DIR_X) check_memory(now, line, "Host read");
+      /* A transaction that broke the pending-snoop rule may finish before
+         the other's forwarded data reaches memory, so it reads nothing */
+      if (line->dut_dir != DIR_X && !txn->conflicting) check_memory(now, line, "Host read");
       break;
     case TXN_FINAL:
       if (line->dut_dir != DIR_I)
@@ -601,6 +609,16 @@ static void queue_txn(uint64_t now, line_t *line, txn_t *txn) {
   else
     line->queue_head = txn;
   line->queue_tail = txn;
+  txns_live++;
+  work_add(line);
+}
+
+/* Put a transaction at the head of its line's queue, ahead of a held request */
+static void queue_txn_first(uint64_t now, line_t *line, txn_t *txn) {
+  txn->arrived = now;
+  txn->next = line->queue_head;
+  line->queue_head = txn;
+  if (line->queue_tail == NULL) line->queue_tail = txn;
   txns_live++;
   work_add(line);
 }
@@ -1379,9 +1397,15 @@ static int free_tracker_tag(void) {
 }
 
 static void inject_snoops(uint64_t now, line_t *line) {
-  int count = script.snoop_second >= 0 ? 2 : 1;
+  int opcodes[2 + INJECT_MAX];
+  int count = 0;
+  uint64_t first_ready = 0;
   txn_t *txn = NULL;
   int i;
+
+  opcodes[count++] = script.snoop_first;
+  if (script.snoop_second >= 0) opcodes[count++] = script.snoop_second;
+  for (i = 0; i < script.snoop_more_count; i++) opcodes[count++] = script.snoop_more[i];
 
   if (free_snoop_tags() < count) {
     model_error("no free snoop tag to inject a snoop on line %010llx",
@@ -1390,7 +1414,7 @@ static void inject_snoops(uint64_t now, line_t *line) {
   }
   for (i = 0; i < count; i++) {
     message_t *message;
-    if (i == 0 || script.snoop_conflict) {
+    if (i == 0 || (i == 1 && script.snoop_conflict)) {
       txn = new_txn(TXN_SNOOP_RAW);
       txn->arrived = now;
       txn->started = 1;
@@ -1398,13 +1422,22 @@ static void inject_snoops(uint64_t now, line_t *line) {
       host_tag_next = (host_tag_next + 1) & ((1 << cfg.host_tag_bits) - 1);
       txn->blocks_line = !script.snoop_overtake;
       txn->no_directory = script.snoop_overtake;
+      txn->conflicting = i == 1;
       if (txn->blocks_line) line->raw_snoops++;
       txns_live++;
       work_add(line);
     }
-    message = send_snoop(now, line, txn, i == 0 ? script.snoop_first
-                                                : script.snoop_second);
+    message = send_snoop(now, line, txn, opcodes[i]);
     if (i == 0) message->wire_opcode = script.snoop_wire;
+
+    /* A gap spaces the snoops on the wire by that many idle cycles. The host
+       driver offers a message first in the tick after the command, so the
+       first snoop is made ready there too. */
+    if (script.snoop_gap >= 0) {
+      if (i == 0 && message->ready < now + 1) message->ready = now + 1;
+      if (i == 0) first_ready = message->ready;
+      else message->ready = first_ready + (uint64_t)i * (uint64_t)(script.snoop_gap + 1);
+    }
 
     /* Unknown opcodes and a second host transaction are logged */
     if (i == 0 && script.snoop_wire > MSNP_CUR)
@@ -1421,10 +1454,30 @@ static void inject_snoops(uint64_t now, line_t *line) {
   if (count == 2) stat_add("snoop_pairs", 1);
 
   script.snoop_second = -1;
+  script.snoop_more_count = 0;
+  script.snoop_gap = -1;
   script.snoop_wire = -1;
   script.snoop_conflict = 0;
   script.snoop_overtake = 0;
   script.go_after_snoop = 0;
+}
+
+/* Peer transaction started by a test, optionally ahead of a held request */
+static void inject_peer(line_t *line, int kind) {
+  txn_t *txn = new_txn(kind);
+
+  if (script.peer < 0 || script.peer >= cfg.peers) {
+    model_error("peer %d named by a test, but the model has %d peers", script.peer,
+                cfg.peers);
+    free(txn);
+    return;
+  }
+  txn->peer = script.peer;
+  if (script.peer_ahead)
+    queue_txn_first(current_cycle, line, txn);
+  else
+    queue_txn(current_cycle, line, txn);
+  script.peer_ahead = 0;
 }
 
 static void inject_orphan(uint64_t now, int channel, int opcode, int state) {
@@ -1464,6 +1517,9 @@ int host_command(uint64_t now, const char *name, int value) {
       {"vio_channel", &script.vio_channel},
       {"vio_opcode", &script.vio_opcode},
       {"vio_tag", &script.vio_tag},
+      {"snoop_gap", &script.snoop_gap},
+      {"peer", &script.peer},
+      {"peer_ahead", &script.peer_ahead},
   };
   size_t i;
 
@@ -1497,8 +1553,17 @@ int host_command(uint64_t now, const char *name, int value) {
     line->force_go = 1;
     line->force_opcode = script.go_opcode;
     line->force_state = script.go_state;
+  } else if (strcmp(name, "snoop_more") == 0) {
+    if (script.snoop_more_count == INJECT_MAX)
+      model_error("more than %d further snoops for one injection", INJECT_MAX);
+    else
+      script.snoop_more[script.snoop_more_count++] = value;
   } else if (strcmp(name, "inject_snoop") == 0) {
     inject_snoops(current_cycle, line);
+  } else if (strcmp(name, "peer_read") == 0) {
+    inject_peer(line, TXN_PEER_READ);
+  } else if (strcmp(name, "peer_write") == 0) {
+    inject_peer(line, TXN_PEER_WRITE);
   } else if (strcmp(name, "orphan_go") == 0) {
     inject_orphan(current_cycle, CH_RSP, value >> 3, value & 7);
   } else if (strcmp(name, "orphan_data") == 0) {
