@@ -233,6 +233,39 @@ task automatic verdict();
   $finish;
 endtask
 
+// Violation log, read over APB, against the model's expected entries
+task automatic check_violation_log();
+  logic [APB_DATA_W-1:0] count;
+  logic [APB_DATA_W-1:0] info;
+  logic [APB_DATA_W-1:0] address_lo;
+  logic [APB_DATA_W-1:0] address_hi;
+
+  repeat (50) @(posedge clk);
+  apb.read(REG_VLOG_COUNT, count);
+  tb_info($sformatf(
+          "violation log holds %0d entries, %0d expected",
+          count,
+          chx_model_stat(
+              "host_violations_expected", 0
+          )
+          ));
+  void'(chx_model_set("vlog_count", int'(count)));
+  apb.read(REG_IRQ_STATUS, info);
+  if (info[IRQ_VIOLATION] !== (count != 0))
+    tb_error($sformatf(
+             "IRQ_STATUS violation bit %b with %0d log entries", info[IRQ_VIOLATION], count));
+  for (int n = 0; n < int'(count); n++) begin
+    apb.read(REG_VLOG_INFO, info);
+    apb.read(REG_VLOG_ADDR_LO, address_lo);
+    apb.read(REG_VLOG_ADDR_HI, address_hi);
+    tb_info($sformatf("log entry %0d: info %h address %h%h", n, info, address_hi, address_lo));
+    void'(chx_model_set("vlog_info", int'(info)));
+    void'(chx_model_set("vlog_addr_lo", int'(address_lo)));
+    void'(chx_model_set("vlog_addr_hi", int'(address_hi)));
+    apb.write(REG_VLOG_POP, 1);
+  end
+endtask
+
 // Tests
 task automatic test_smoke();
   longint   line_a = pool_line(0, 0);
@@ -371,6 +404,8 @@ task automatic test_reset_mid_traffic();
   finish_test();
 endtask
 
+`include "chx_tb_tests_race.svh"
+
 // Cycle bound on the whole test
 initial begin
   wait (cycle >= max_cycles);
@@ -396,6 +431,7 @@ initial begin
     "reset_mid_traffic": test_reset_mid_traffic();
 `include "chx_tb_tests_sys.svh"
 `include "chx_tb_tests_proto.svh"
+`include "chx_tb_tests_race.svh"
     default: begin
       tb_error($sformatf("unknown test %s", test_name));
       verdict();

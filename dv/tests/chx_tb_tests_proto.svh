@@ -37,9 +37,6 @@
   axi_burst burst;
   h2d_data_t raw_data;
   logic [APB_DATA_W-1:0] register;
-  logic [APB_DATA_W-1:0] info;
-  logic [APB_DATA_W-1:0] address_lo;
-  logic [APB_DATA_W-1:0] address_hi;
 
   // Scenario parameters
   if (!$value$plusargs("request=%s", request)) request = "read";
@@ -200,10 +197,16 @@
                       $test$plusargs("clean_nodata") ? D2H_CLEAN_EVICT_ND : D2H_CLEAN_EVICT))
           tb_error($sformatf(
                    "%s victim %h evicted with request %0d", victim, victim_line, value));
-        if (snoop != "none") begin
+        // A peer's write goes ahead of the held eviction and snoops the victim
+        if (snoop == "peer_write") begin
+          `PROTO_SET("peer_ahead", 1);
+          `PROTO_SET("peer_write", victim_line);
+        end else if (snoop != "none") begin
           `PROTO_SET("snoop_first",
                      snoop == "data" ? SNP_DATA : snoop == "inv" ? SNP_INV : SNP_CUR);
           `PROTO_SET("inject_snoop", victim_line);
+        end
+        if (snoop != "none") begin
           `PROTO_WAIT(`PROTO_GET("line_responses", victim_line) != 0, 200,
                       "victim snoop response")
           repeat (8) @(posedge clk);
@@ -555,30 +558,7 @@
   `PROTO_SET(
       "strict",
       tail_bursts == 0 && test_name != "proto_stress" && test_name != "proto_evict_reread");
-  repeat (50) @(posedge clk);
-  apb.read(REG_VLOG_COUNT, register);
-  tb_info($sformatf(
-          "violation log holds %0d entries, %0d expected",
-          register,
-          `PROTO_GET("host_violations_expected", 0)
-          ));
-  `PROTO_SET("vlog_count", register);
-  apb.read(REG_IRQ_STATUS, info);
-  if (info[IRQ_VIOLATION] !== (register != 0))
-    tb_error($sformatf(
-             "IRQ_STATUS violation bit %b with %0d log entries", info[IRQ_VIOLATION], register
-             ));
-  for (int n = 0; n < int'(register); n++) begin
-    apb.read(REG_VLOG_INFO, info);
-    apb.read(REG_VLOG_ADDR_LO, address_lo);
-    apb.read(REG_VLOG_ADDR_HI, address_hi);
-    tb_info($sformatf("log entry %0d: info %h address %h%h", n, info, address_hi, address_lo
-            ));
-    `PROTO_SET("vlog_info", info);
-    `PROTO_SET("vlog_addr_lo", address_lo);
-    `PROTO_SET("vlog_addr_hi", address_hi);
-    apb.write(REG_VLOG_POP, 1);
-  end
+  check_violation_log();
 
   // The block keeps running after the violation
   if (tail_bursts != 0) begin

@@ -1,0 +1,636 @@
+// Race tests from the design review and the protocol models
+
+// This file is read twice. At module level it adds the port monitor and the
+// helper tasks, and inside the test dispatch it adds the case items.
+`ifndef CHX_TB_TESTS_RACE_TASKS
+`define CHX_TB_TESTS_RACE_TASKS
+
+// Device view of a line in the model
+localparam int RaceViewI = 0;
+localparam int RaceViewS = 1;
+localparam int RaceViewE = 2;
+localparam int RaceViewM = 3;
+
+typedef struct {
+  longint cycle;
+  int uqid;
+  int opcode;
+  longint line;
+} race_event_t;
+
+bit race_watch;
+race_event_t race_snoops[$];
+race_event_t race_responses[$];
+longint race_snoop_line[256];
+longint race_snoop_data_cycle[256];
+longint race_grant_cycle[TRK_ENTRIES];
+longint race_fill_cycle[TRK_ENTRIES];
+longint race_writeback_cycle[TRK_ENTRIES];
+int race_line_cqid[longint];
+
+// Watch the host channels
+always @(posedge clk) begin
+  if (rst_n && race_watch) begin
+    if (h2d_req_valid && link_ready) begin
+      race_snoops.push_back('{cycle, int'(h2d_req.uqid), int'(h2d_req.opcode),
+                             longint'(h2d_req.line)});
+      race_snoop_line[h2d_req.uqid] = longint'(h2d_req.line);
+    end
+    if (d2h_rsp_valid === 1'b1)
+      race_responses.push_back('{cycle, int'(d2h_rsp.uqid), int'(d2h_rsp.opcode),
+                                race_snoop_line[d2h_rsp.uqid]});
+    if (d2h_data_valid === 1'b1 && d2h_data.is_snoop) race_snoop_data_cycle[d2h_data.tag] = cycle;
+    if (d2h_data_valid === 1'b1 && !d2h_data.is_snoop)
+      race_writeback_cycle[d2h_data.tag[CQID_W-1:0]] = cycle;
+    if (d2h_req_valid === 1'b1) race_line_cqid[longint'(d2h_req.line)] = int'(d2h_req.cqid);
+    if (h2d_rsp_valid && link_ready) race_grant_cycle[h2d_rsp.cqid] = cycle;
+    if (h2d_data_valid && link_ready) race_fill_cycle[h2d_data.cqid] = cycle;
+  end
+end
+
+task automatic race_set(input string name, input longint value);
+  void'(chx_model_set(name, int'(value)));
+endtask
+
+function automatic longint race_stat(input string name, input longint line);
+  return chx_model_stat(name, int'(line));
+endfunction
+
+task automatic race_grant(input longint line, input int opcode, input int state);
+  race_set("go_opcode", opcode);
+  race_set("go_state", state);
+  race_set("force_go", line);
+endtask
+
+// Wait until a model count reaches a value
+task automatic race_wait_stat(input string name, input longint line, input longint value,
+                              input int limit, input string what);
+  int waited = 0;
+  while (race_stat(name, line) < value && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (race_stat(name, line) < value)
+    tb_error($sformatf("no %s on line %h within %0d cycles", what, line, limit));
+endtask
+
+task automatic race_wait_free(input longint line, input int limit, input string what);
+  int waited = 0;
+  while (race_stat("line_busy", line) != 0 && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (race_stat("line_busy", line) != 0)
+    tb_error($sformatf("host transactions of line %h still open %0d cycles after %s", line,
+                       limit, what));
+endtask
+
+task automatic race_wait_idle(input int limit, input string what);
+  int waited = 0;
+  while (axi.pending_count() != 0 && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (axi.pending_count() != 0)
+    tb_error($sformatf("%0d bursts still open %0d cycles after %s", axi.pending_count(), limit,
+                       what));
+endtask
+
+// Every snoop credit is back at the host once the snoops are answered
+task automatic race_wait_credits(input int limit);
+  int waited = 0;
+  while (host.h2d_credits[0] != H2D_REQ_CREDITS && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (host.h2d_credits[0] != H2D_REQ_CREDITS)
+    tb_error($sformatf("%0d of %0d snoop credits back %0d cycles after the last snoop completed",
+                       host.h2d_credits[0], H2D_REQ_CREDITS, limit));
+endtask
+
+// Each snoop to the line since the marks is answered once, in arrival order
+task automatic race_check_answers(input longint line, input int snoop_mark,
+                                  input int response_mark, output bit good);
+  int sent[$];
+  int answered[$];
+
+  good = 1'b0;
+  for (int i = snoop_mark; i < race_snoops.size(); i++)
+  if (race_snoops[i].line == line) sent.push_back(race_snoops[i].uqid);
+  for (int i = response_mark; i < race_responses.size(); i++)
+  if (race_responses[i].line == line) answered.push_back(race_responses[i].uqid);
+  if (answered.size() != sent.size()) begin
+    tb_error($sformatf("%0d snoops to line %h got %0d responses", sent.size(), line,
+                       answered.size()));
+    return;
+  end
+  foreach (sent[i])
+  if (answered[i] != sent[i]) begin
+    tb_error($sformatf("response %0d to line %h answers snoop %0d, but snoop %0d arrived first",
+                       i, line, answered[i], sent[i]));
+    return;
+  end
+  good = 1'b1;
+endtask
+
+// Every line's snoops of the whole test, answered once and in order
+task automatic race_check_all_answers();
+  bit checked[longint];
+  bit good;
+  int failed = 0;
+
+  foreach (race_snoops[i])
+  if (!checked.exists(race_snoops[i].line)) begin
+    checked[race_snoops[i].line] = 1'b1;
+    race_check_answers(race_snoops[i].line, 0, 0, good);
+    if (!good) failed++;
+  end
+  tb_info($sformatf("%0d snoops to %0d lines, %0d lines answered once each in arrival order",
+                    race_snoops.size(), checked.num(), checked.num() - failed));
+endtask
+
+// Cycle of the first snoop to the line since the mark, or -1
+function automatic longint race_snoop_cycle(input longint line, input int snoop_mark);
+  for (int i = snoop_mark; i < race_snoops.size(); i++)
+  if (race_snoops[i].line == line) return race_snoops[i].cycle;
+  return -1;
+endfunction
+
+// Fill a set with dirty lines and miss on a ninth tag with every start held
+task automatic race_evict_dirty(input int offset, output longint victim);
+  longint evictions;
+
+  for (int t = 0; t < WAYS; t++) axi.issue(line_burst(1'b1, pool_line(t, offset), 0));
+  race_wait_idle(4000, "the writes that fill the set");
+  for (int t = 0; t <= WAYS; t++) race_set("hold_start", pool_line(t, offset));
+  evictions = race_stat("host_evictions", 0);
+  axi.issue(line_burst(1'b0, pool_line(WAYS, offset), 0));
+  race_wait_stat("host_evictions", 0, evictions + 1, 2000, "eviction request");
+  victim = race_stat("host_last_evict_line", 0);
+  if (race_stat("line_last_request", victim) != D2H_DIRTY_EVICT)
+    tb_error($sformatf("dirty victim %h evicted with request %0d", victim,
+                       race_stat("line_last_request", victim)));
+endtask
+
+task automatic race_release_set(input int offset);
+  for (int t = 0; t <= WAYS; t++) race_set("release_start", pool_line(t, offset));
+endtask
+
+`else
+
+"race_nodata_snoop_fill", "race_snoop_pair_pending_m", "race_join_evict_free",
+    "race_eight_snoops_one_htx", "proto_data_before_grant", "proto_upgrade_err",
+    "proto_snoop_behind_grant", "proto_grant_after_snoop_data",
+    "proto_two_snoops_two_transactions", "bank_lookup_behind_freeing_fill",
+    "bank_eviction_waiters_replay": begin : race
+  longint line;
+  longint victim;
+  longint requests;
+  longint measured;
+  longint seen_min;
+  longint seen_max;
+  int cq;
+  int snoop_mark;
+  int response_mark;
+  int count;
+  int delays[];
+  bit good;
+  int snoop_lists[2][8];
+  axi_burst first;
+  axi_burst second;
+  axi_burst third;
+
+  // Host answers at once unless a plusarg says otherwise
+  void'(chx_model_set("latency_min", 0));
+  void'(chx_model_set("latency_max", 0));
+  build_pool(9, 32);
+  start_test();
+  race_set("strict", 1);
+  race_watch = 1'b1;
+  seen_min = 1 << 30;
+  seen_max = -(1 << 30);
+
+  case (test_name)
+    // Review case R10: SnpData between GO-E and the data of a lone read
+    "race_nodata_snoop_fill": begin
+      race_set("peers", 1);
+      for (int shift = -12; shift <= 20; shift++) begin
+        count = shift + 12;
+        line  = pool_line(count / 32, count % 32);
+        race_set("hold_data", line);
+        race_grant(line, H2D_GO, GO_E);
+        axi.issue(line_burst(1'b0, line, 0));
+        race_wait_stat("line_go_sent", line, 1, 2000, "GO-E for the read");
+        repeat (16) @(posedge clk);
+        cq = race_line_cqid[line];
+        snoop_mark = race_snoops.size();
+
+        // Peer read's SnpData and the held data, shift cycles apart
+        if (shift < 0) begin
+          race_set("peer_read", line);
+          repeat (-shift) @(posedge clk);
+          race_set("release_data", line);
+        end else begin
+          race_set("release_data", line);
+          repeat (shift) @(posedge clk);
+          race_set("peer_read", line);
+        end
+        race_wait_free(line, 2000, "the peer read");
+        race_wait_idle(2000, "the read");
+        measured = race_snoop_cycle(line, snoop_mark) - race_fill_cycle[cq];
+        if (measured < seen_min) seen_min = measured;
+        if (measured > seen_max) seen_max = measured;
+        tb_info($sformatf("line %h: SnpData %0d cycles from the data, answered %0d, view %0d",
+                          line, measured, race_stat("line_last_response", line),
+                          race_stat("line_view", line)));
+
+        // The peer holds S, so a write must ask for ownership
+        if (race_stat("line_view", line) == RaceViewE || race_stat("line_view", line) == RaceViewM)
+          tb_error($sformatf("model view of %h is %0d after RspSHitSE", line,
+                             race_stat("line_view", line)));
+        requests = race_stat("line_requests", line);
+        axi.issue(line_burst(1'b1, line, 0));
+        race_wait_idle(2000, "the write");
+        if (race_stat("line_requests", line) != requests + 1)
+          tb_error($sformatf(
+                   "write to %h sent no request after RspSHitSE (SnpData %0d cycles from the data), so the line was kept E while the peer holds S",
+                   line, measured));
+        else if (race_stat("line_last_request", line) != D2H_RD_OWN_NO_DATA &&
+                 race_stat("line_last_request", line) != D2H_RD_OWN)
+          tb_error($sformatf("write to %h sent request %0d, not RdOwnNoData or RdOwn", line,
+                             race_stat("line_last_request", line)));
+      end
+      tb_info($sformatf("SnpData arrived %0d to %0d cycles from the data", seen_min, seen_max));
+    end
+
+    // Review case R11: SnpInv then SnpData of one transaction on a line granted M
+    "race_snoop_pair_pending_m": begin
+      count = 0;
+      for (int gap = 0; gap < 4; gap++)
+      for (int delay = -4; delay < 10; delay++) begin
+        line = pool_line(2 + count / 32, count % 32);
+        count++;
+        race_set("hold_data", line);
+        race_grant(line, H2D_GO, GO_M);
+        first = new(1'b1, axi_id_t'(count), addr_t'(line) << LINE_OFFSET_W, 0, 6,
+                    AXI_BURST_INCR);
+        fill_write(first, 0);
+        axi.issue(first);
+        race_wait_stat("line_go_sent", line, 1, 2000, "GO-M for the write");
+        repeat (16) @(posedge clk);
+        cq = race_line_cqid[line];
+        snoop_mark = race_snoops.size();
+        response_mark = race_responses.size();
+
+        // Send the pair gap idle cycles apart and the data delay cycles from the first
+        if (delay < 0) begin
+          race_set("release_data", line);
+          repeat (-delay) @(posedge clk);
+        end
+        race_set("snoop_first", SNP_INV);
+        race_set("snoop_second", SNP_DATA);
+        race_set("snoop_gap", gap);
+        race_set("inject_snoop", line);
+        if (delay >= 0) begin
+          repeat (delay) @(posedge clk);
+          race_set("release_data", line);
+        end
+        race_wait_free(line, 2000, "the snoop pair");
+        race_wait_idle(2000, "the write");
+        race_check_answers(line, snoop_mark, response_mark, good);
+        race_wait_credits(200);
+        measured = race_fill_cycle[cq] - race_snoop_cycle(line, snoop_mark);
+        if (measured < seen_min) seen_min = measured;
+        if (measured > seen_max) seen_max = measured;
+        if (race_snoops.size() >= snoop_mark + 2 && race_responses.size() >= response_mark + 2)
+          tb_info($sformatf(
+                  "line %h: snoops %0d idle cycles apart, data %0d cycles from the SnpInv, answered %0d and %0d",
+                  line, race_snoops[snoop_mark+1].cycle - race_snoops[snoop_mark].cycle - 1,
+                  measured, race_responses[response_mark].opcode,
+                  race_responses[response_mark+1].opcode));
+      end
+      tb_info($sformatf("data arrived %0d to %0d cycles from the SnpInv", seen_min, seen_max));
+    end
+
+    // Review case R12: read of a dirty victim while its write-back leaves
+    "race_join_evict_free": begin
+      for (int shift = -8; shift <= 16; shift++) begin
+        race_evict_dirty(shift + 8, victim);
+        cq = race_line_cqid[victim];
+        race_set("hold_go", victim);
+        race_release_set(shift + 8);
+        repeat (30) @(posedge clk);
+        requests = race_stat("line_writebacks", victim);
+
+        // Read the victim shift cycles from the write-pull's release
+        first = line_burst(1'b0, victim, 0);
+        if (shift < 0) begin
+          axi.issue(first);
+          repeat (-shift) @(posedge clk);
+          race_set("release_go", victim);
+        end else begin
+          race_set("release_go", victim);
+          repeat (shift) @(posedge clk);
+          axi.issue(first);
+        end
+        race_wait_stat("line_writebacks", victim, requests + 1, 2000, "write-back");
+
+        // Later operations on the line must not be lost
+        axi.issue(line_burst(1'b1, victim, 0));
+        axi.issue(line_burst(1'b0, victim, 0));
+        race_wait_idle(4000, "the read of the victim");
+        race_wait_free(victim, 2000, "the read of the victim");
+        measured = first.accept_cycle - race_writeback_cycle[cq];
+        if (measured < seen_min) seen_min = measured;
+        if (measured > seen_max) seen_max = measured;
+        tb_info($sformatf("victim %h: read accepted %0d cycles from its write-back data",
+                          victim, measured));
+      end
+      tb_info($sformatf("reads accepted %0d to %0d cycles from the write-back data", seen_min,
+                        seen_max));
+    end
+
+    // Eight snoops of one transaction between a grant and its data
+    "race_eight_snoops_one_htx": begin
+      snoop_lists[0] = '{SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_DATA, SNP_CUR, SNP_INV};
+      snoop_lists[1] = '{SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_INV, SNP_DATA};
+      for (int variant = 0; variant < 2; variant++) begin
+        line = pool_line(4, variant);
+        tb_info($sformatf("line %h: %s with two writes waiting, eight snoops before the data",
+                          line, variant == 0 ? "RdOwn granted M" : "RdShared granted E"));
+        race_set("hold_go", line);
+        race_set("hold_data", line);
+        race_grant(line, H2D_GO, variant == 0 ? GO_M : GO_E);
+        first = new(variant == 0, 6'd20, addr_t'(line) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+        if (variant == 0) fill_write(first, 0);
+        axi.issue(first);
+        race_wait_stat("line_requests", line, 1, 2000, "request");
+        for (int k = 0; k < 2; k++) begin
+          second = new(1'b1, axi_id_t'(21 + k), addr_t'(line) << LINE_OFFSET_W, 0, 6,
+                       AXI_BURST_INCR);
+          fill_write(second, 0);
+          axi.issue(second);
+        end
+        repeat (60) @(posedge clk);
+        race_set("release_go", line);
+        race_wait_stat("line_go_sent", line, 1, 200, "grant");
+        repeat (16) @(posedge clk);
+        snoop_mark = race_snoops.size();
+        response_mark = race_responses.size();
+
+        race_set("snoop_first", snoop_lists[variant][0]);
+        race_set("snoop_second", snoop_lists[variant][1]);
+        for (int k = 2; k < 8; k++) race_set("snoop_more", snoop_lists[variant][k]);
+        race_set("inject_snoop", line);
+        race_wait_stat("line_responses", line, 8, 400, "eight snoop responses");
+        race_set("release_data", line);
+        race_wait_free(line, 4000, "the eight snoops");
+        race_wait_idle(4000, "the writes");
+        race_check_answers(line, snoop_mark, response_mark, good);
+        race_wait_credits(200);
+      end
+    end
+
+    // Data ahead of its grant
+    "proto_data_before_grant": begin
+      delays = '{1, 2, 3, 4, 6, 10, 40};
+      foreach (delays[i]) begin
+        line = pool_line(5, i);
+        race_set("hold_go", line);
+        race_set("hold_data", line);
+        race_grant(line, H2D_GO, GO_E);
+        first = line_burst(1'b0, line, 0);
+        axi.issue(first);
+        race_wait_stat("line_requests", line, 1, 2000, "read request");
+        repeat (16) @(posedge clk);
+        race_set("release_data", line);
+        repeat (delays[i]) @(posedge clk);
+        if (first.done_cycle != 0) tb_error($sformatf("read of %h returned before its grant", line));
+        race_set("release_go", line);
+        race_wait_idle(2000, "the grant");
+        cq = race_line_cqid[line];
+        tb_info($sformatf("line %h: grant %0d cycles after the data, view %0d", line,
+                          race_grant_cycle[cq] - race_fill_cycle[cq],
+                          race_stat("line_view", line)));
+
+        // Installed E: a read hits and a write upgrades silently
+        requests = race_stat("line_requests", line);
+        axi.issue(line_burst(1'b0, line, 0));
+        axi.issue(line_burst(1'b1, line, 0));
+        race_wait_idle(2000, "the hit and the write");
+        if (race_stat("line_requests", line) != requests)
+          tb_error($sformatf("line %h granted E after its data was not installed E", line));
+      end
+    end
+
+    // Upgrade answered GO-Err, then a snoop
+    "proto_upgrade_err": begin
+      line = pool_line(5, 10);
+      race_grant(line, H2D_GO, GO_S);
+      axi.issue(line_burst(1'b0, line, 0));
+      race_wait_idle(2000, "the read");
+      race_set("hold_go", line);
+      race_grant(line, H2D_GO, GO_ERR);
+      first = new(1'b1, 6'd7, addr_t'(line) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+      fill_write(first, 0);
+      axi.issue(first);
+      race_wait_stat("line_requests", line, 2, 2000, "upgrade request");
+      if (race_stat("line_last_request", line) != D2H_RD_OWN_NO_DATA)
+        tb_error($sformatf("write to S line %h sent request %0d, not RdOwnNoData", line,
+                           race_stat("line_last_request", line)));
+      repeat (50) @(posedge clk);
+      race_set("release_go", line);
+      race_wait_idle(2000, "the GO-Err");
+      if (first.resp.size() == 0 || first.resp[0] != AXI_RESP_SLVERR)
+        tb_error($sformatf("write completed by GO-Err answered %0d, not SLVERR",
+                           first.resp.size() ? first.resp[0] : 2'bxx));
+
+      tb_info($sformatf("SnpInv to %h after the GO-Err", line));
+      race_set("snoop_first", SNP_INV);
+      race_set("inject_snoop", line);
+      race_wait_stat("line_responses", line, 1, 200, "snoop response");
+      if (race_stat("line_last_response", line) != RSP_I_HIT_I)
+        tb_error($sformatf("SnpInv after the GO-Err answered %0d, not RspIHitI",
+                           race_stat("line_last_response", line)));
+      requests = race_stat("line_requests", line);
+      axi.issue(line_burst(1'b0, line, 0));
+      race_wait_idle(2000, "the read after the error");
+      if (race_stat("line_requests", line) != requests + 1)
+        tb_error($sformatf("read of %h after the GO-Err did not miss", line));
+    end
+
+    // SnpInv right behind a grant whose data is held
+    "proto_snoop_behind_grant": begin
+      count = 0;
+      for (int is_write = 0; is_write < 2; is_write++)
+      for (int delay = 0; delay < 3; delay++) begin
+        line = pool_line(6, count);
+        count++;
+        race_set("hold_go", line);
+        race_set("hold_data", line);
+        race_grant(line, H2D_GO, is_write ? GO_M : GO_E);
+        axi.issue(line_burst(is_write, line, 0));
+        race_wait_stat("line_requests", line, 1, 2000, "request");
+        repeat (20) @(posedge clk);
+        cq = race_line_cqid[line];
+        snoop_mark = race_snoops.size();
+        race_set("release_go", line);
+        repeat (delay) @(posedge clk);
+        race_set("snoop_first", SNP_INV);
+        race_set("inject_snoop", line);
+        race_wait_stat("line_responses", line, 1, 200, "snoop response");
+        measured = race_snoop_cycle(line, snoop_mark) - race_grant_cycle[cq];
+        tb_info($sformatf("%s miss on %h: SnpInv %0d cycles after the grant, answered %0d",
+                          is_write ? "write" : "read", line, measured,
+                          race_stat("line_last_response", line)));
+        if (race_stat("line_last_response", line) == RSP_I_HIT_I)
+          tb_error($sformatf("SnpInv %0d cycles behind the grant of %h answered RspIHitI",
+                             measured, line));
+        race_set("release_data", line);
+        race_wait_idle(2000, "the miss");
+        race_wait_free(line, 2000, "the snoop");
+      end
+    end
+
+    // The host grants a peer only after the device's response and data
+    "proto_grant_after_snoop_data": begin
+      race_set("peers", 1);
+      for (int kind = 0; kind < 2; kind++) begin
+        automatic longint response_cycle = -1;
+        automatic longint data_cycle = -1;
+        automatic longint done_cycle;
+        automatic int uqid;
+        automatic int waited = 0;
+
+        line = pool_line(7, kind);
+        axi.issue(line_burst(1'b1, line, 0));
+        race_wait_idle(2000, "the write");
+        snoop_mark = race_snoops.size();
+        response_mark = race_responses.size();
+        race_set(kind == 0 ? "peer_read" : "peer_write", line);
+        while (race_stat("line_busy", line) != 0 && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        done_cycle = cycle;
+        if (race_snoops.size() == snoop_mark) begin
+          tb_error($sformatf("the peer's %s sent no snoop to modified line %h",
+                             kind == 0 ? "read" : "write", line));
+          continue;
+        end
+        uqid = race_snoops[snoop_mark].uqid;
+        for (int i = response_mark; i < race_responses.size(); i++)
+        if (race_responses[i].uqid == uqid) response_cycle = race_responses[i].cycle;
+        if (race_snoop_data_cycle[uqid] > race_snoops[snoop_mark].cycle)
+          data_cycle = race_snoop_data_cycle[uqid];
+        tb_info($sformatf("line %h: snoop %0d answered %0d in cycle %0d, data in %0d, peer done in %0d",
+                          line, race_snoops[snoop_mark].opcode,
+                          race_stat("line_last_response", line), response_cycle, data_cycle,
+                          done_cycle));
+        if (response_cycle < 0 || data_cycle < 0)
+          tb_error($sformatf("snoop of modified line %h got no response or no data", line));
+        else if (done_cycle < response_cycle || done_cycle < data_cycle)
+          tb_error($sformatf("host completed the peer's transaction on %h in cycle %0d, before the device's response and data",
+                             line, done_cycle));
+
+        // The device keeps S after SnpData and nothing after SnpInv
+        requests = race_stat("line_requests", line);
+        measured = race_stat("line_view", line);
+        axi.issue(line_burst(1'b0, line, 0));
+        race_wait_idle(2000, "the read after the peer");
+        if ((race_stat("line_requests", line) != requests) != (measured == RaceViewI))
+          tb_error($sformatf("read of %h after the peer's %s sent %0d requests", line,
+                             kind == 0 ? "read" : "write",
+                             race_stat("line_requests", line) - requests));
+      end
+    end
+
+    // SnpData and SnpCur from two host transactions on a modified line
+    "proto_two_snoops_two_transactions": begin
+      line = pool_line(7, 4);
+      axi.issue(line_burst(1'b1, line, 0));
+      race_wait_idle(2000, "the write");
+      snoop_mark = race_snoops.size();
+      response_mark = race_responses.size();
+      race_set("snoop_first", SNP_DATA);
+      race_set("snoop_second", SNP_CUR);
+      race_set("snoop_conflict", 1);
+      race_set("inject_snoop", line);
+      race_wait_stat("line_responses", line, 2, 200, "two snoop responses");
+      race_wait_free(line, 2000, "the two snoops");
+      race_check_answers(line, snoop_mark, response_mark, good);
+      race_wait_credits(200);
+    end
+
+    // Second read whose lookup meets the fill that frees the entry
+    "bank_lookup_behind_freeing_fill": begin
+      for (int shift = -4; shift <= 16; shift++) begin
+        line = pool_line(8, shift + 4);
+        race_set("hold_data", line);
+        race_grant(line, H2D_GO, GO_E);
+        axi.issue(line_burst(1'b0, line, 0));
+        race_wait_stat("line_go_sent", line, 1, 2000, "GO-E for the read");
+        repeat (16) @(posedge clk);
+        cq = race_line_cqid[line];
+        second = line_burst(1'b0, line, 0);
+        if (shift < 0) begin
+          axi.issue(second);
+          repeat (-shift) @(posedge clk);
+          race_set("release_data", line);
+        end else begin
+          race_set("release_data", line);
+          repeat (shift) @(posedge clk);
+          axi.issue(second);
+        end
+        race_wait_idle(2000, "the two reads");
+        measured = second.accept_cycle - race_fill_cycle[cq];
+        if (measured < seen_min) seen_min = measured;
+        if (measured > seen_max) seen_max = measured;
+        if (race_stat("line_requests", line) != 1)
+          tb_error($sformatf("second read of %h, accepted %0d cycles from the data, sent a request",
+                             line, measured));
+      end
+      tb_info($sformatf("second reads accepted %0d to %0d cycles from the data", seen_min,
+                        seen_max));
+    end
+
+    // Two reads wait on an eviction, a third arrives while they replay
+    "bank_eviction_waiters_replay": begin
+      for (int shift = 0; shift <= 20; shift += 2) begin
+        race_evict_dirty(shift / 2, victim);
+        requests = race_stat("line_requests", victim);
+        first = new(1'b0, 6'd1, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+        second = new(1'b0, 6'd2, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+        third = new(1'b0, 6'd3, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+        axi.issue(first);
+        axi.issue(second);
+        repeat (40) @(posedge clk);
+        measured = race_stat("line_writebacks", victim);
+        race_release_set(shift / 2);
+        race_wait_stat("line_writebacks", victim, measured + 1, 2000, "write-back");
+        repeat (shift) @(posedge clk);
+        axi.issue(third);
+        race_wait_idle(4000, "the three reads");
+        tb_info($sformatf("victim %h: third read %0d cycles after the write-back, reads done in %0d, %0d, %0d",
+                          victim, shift, first.done_cycle, second.done_cycle, third.done_cycle));
+        if (race_stat("line_requests", victim) != requests + 1 ||
+            race_stat("line_last_request", victim) != D2H_RD_SHARED)
+          tb_error($sformatf("reads of victim %h sent %0d requests, expected one RdShared", victim,
+                             race_stat("line_requests", victim) - requests));
+        if (!(first.done_cycle < second.done_cycle && second.done_cycle < third.done_cycle))
+          tb_error($sformatf("reads of %h completed in cycles %0d, %0d and %0d, not in arrival order",
+                             victim, first.done_cycle, second.done_cycle, third.done_cycle));
+      end
+    end
+
+    default: ;
+  endcase
+
+  race_wait_idle(4000, "the scenario");
+  race_check_all_answers();
+  race_wait_credits(200);
+  check_violation_log();
+  finish_test();
+end
+
+`endif
