@@ -473,23 +473,27 @@ Directed tests
 
 Every counterexample and every scripted sequence becomes a directed test. D1
 is the block under test, D2 a peer, and the host is the testbench's host
-model.
+model. Each name below is a line of ``dv/tests/tests.list``. Where a broader
+test already runs the sequence as one of its cases, the table names that
+test, and the case is the first item of the stimulus.
 
 .. list-table::
    :header-rows: 1
 
-   * - name
+   * - test
      - stimulus
      - expected outcome
    * - ``proto_data_before_grant``
-     - read miss; the host sends GO-E's data ahead of the grant
-     - line installed E when the grant arrives; the read returns the data
-   * - ``proto_snoop_between_grant_and_data``
-     - write miss (RdOwn); host sends GO-M, then SnpData for a peer's
-       RdShared before the data
+     - read miss; the host sends GO-E's data 1 to 40 cycles ahead of the
+       grant
+     - no R beat before the grant; line installed E when the grant arrives;
+       the read returns the data
+   * - ``proto_grant_data_write_m``
+     - write miss (RdOwn); host sends GO-M, then SnpData before the data
+       (then SnpInv and SnpCur on two more lines)
      - RspSFwdM leaves at once; after the data arrives the write is merged
        and the merged line is sent as snoop data; line ends S
-   * - ``proto_upgrade_copy_taken``
+   * - ``proto_upgrade_lost``
      - write to an S line (RdOwnNoData); host sends SnpInv before the grant,
        then GO-E with data
      - RspIHitSE; the data is accepted and merged; line ends M
@@ -497,53 +501,58 @@ model.
      - write to an S line; host answers GO-Err; host then sends SnpInv
      - SLVERR on the write; line ends I; the snoop gets RspIHitI
    * - ``proto_snoop_behind_grant``
-     - read or write miss; host sends the grant and in the next cycle a
+     - read or write miss; host sends the grant and 0, 1 or 2 cycles later a
        SnpInv for the same line
      - the snoop is answered from the granted state, never RspIHitI
    * - ``proto_grant_after_snoop_data``
-     - line M in the block; host sends SnpData, and the testbench's host
-       checks it grants the peer only after the response and the data
+     - line M in the block; a peer read sends SnpData (and a peer write
+       SnpInv on a second line), and the testbench's host checks it grants
+       the peer only after the response and the data
      - host model raises no ordering error; peer reads the block's write
-   * - ``proto_two_snoops_one_transaction``
-     - line M; host sends SnpCur and SnpInv with one transaction tag
+   * - ``proto_two_snoops_m``
+     - line M; host sends SnpCur and SnpInv with one transaction tag (among
+       six pairs on six lines)
      - both answered in arrival order, no violation logged; line ends I;
        memory holds the write
    * - ``proto_two_snoops_two_transactions``
      - line M; host sends SnpData and then SnpCur with different
        transaction tags before the first is answered
      - snoop-rule violation logged; both snoops still answered once
-   * - ``proto_dirty_discard_refused``
+   * - ``proto_evict_dirty_drop_on``
      - line M evicted (DirtyEvict); host answers GO_WritePull_Drop with
        discard enabled
      - data sent with bogus clear; dirty-discard violation logged; memory
        holds the write
-   * - ``proto_discard_stale_victim``
+   * - ``proto_evict_dirty_inv_drop_on``, ``proto_evict_dirty_inv_drop_off``
      - DirtyEvict crossed by SnpInv (RspIFwdM); host answers
        GO_WritePull_Drop, discard enabled and disabled
      - enabled: no data sent; disabled: data sent with bogus set
-   * - ``proto_snpcur_dirty_victim``
+   * - ``proto_evict_dirty_cur_pull``
      - DirtyEvict crossed by SnpCur; host answers GO_WritePull
      - RspVFwdV with data; the write-back is sent with bogus clear
    * - ``proto_clean_evict_crossed``
-     - CleanEvict of an E line crossed by SnpInv; peer writes and writes
-       back; host then answers GO_WritePull
+     - CleanEvict of an E line crossed by a peer write's SnpInv; the peer
+       writes memory; host then answers GO_WritePull
      - RspIHitSE; write-back sent with bogus set; memory keeps the peer's
        write
-   * - ``proto_wrinv_behind_e_grant``
+   * - ``sys_snoop_before_data``
      - read-shared region: read miss granted GO-E, a write to the line
-       waiting; host sends SnpInv before the data
+       waiting; host sends SnpInv before the data (then SnpData and SnpCur,
+       and the same in a streaming region)
      - RspIHitSE at once; after the data, the read completes, the line is
        not kept and WrInv is sent; no hang
-   * - ``bank_lookup_behind_dirty_eviction``
-     - line B dirty in a full set; read of C, then read of B one cycle
-       later
+   * - ``proto_victim_reread``
+     - line B dirty in a full set; read of C, then read of B 0, 1 or 2
+       cycles later, for each way of the set as B
      - one DirtyEvict of B; the read of B waits for it and then sends
        RdShared; never two host transactions for B
    * - ``bank_lookup_behind_freeing_fill``
-     - read miss of A; second read of A issued so that its tag-read cycle
-       is the cycle the fill resolves
-     - second read hits the filled line; no wait on the freed entry
+     - read miss of A; second read of A accepted from 4 cycles before to 16
+       cycles after the data, so that one lookup meets the fill that frees
+       the entry
+     - second read hits the filled line or joins the live entry; no second
+       request and no wait on the freed entry
    * - ``bank_eviction_waiters_replay``
-     - two reads of B wait on B's eviction; a third read of B arrives while
-       they replay
+     - two reads of B wait on B's eviction; a third read of B arrives 0 to
+       20 cycles after the write-back, while they replay
      - one RdShared for B; the three reads complete in arrival order
