@@ -299,7 +299,16 @@ task automatic test_smoke();
 endtask
 
 task automatic test_random(input int write_percent);
-  build_pool(12, 8);
+  int tags = 12;
+  int offsets = 8;
+
+  void'($value$plusargs("pool_tags=%d", tags));
+  void'($value$plusargs("pool_offsets=%d", offsets));
+
+  // A WRAP burst stays inside the pool only when the offsets are a power of two
+  if (offsets < 2 || (offsets & (offsets - 1)) != 0)
+    tb_error($sformatf("pool_offsets %0d is not a power of two of at least 2", offsets));
+  build_pool(tags, offsets);
   start_test();
   run_random(bursts, write_percent);
   finish_test();
