@@ -114,6 +114,8 @@ task automatic race_check_answers(input longint line, input int snoop_mark,
   int sent[$];
   int answered[$];
 
+  // Let the monitor record the messages the model has already taken
+  repeat (2) @(posedge clk);
   good = 1'b0;
   for (int i = snoop_mark; i < race_snoops.size(); i++)
   if (race_snoops[i].line == line) sent.push_back(race_snoops[i].uqid);
@@ -156,20 +158,20 @@ function automatic longint race_snoop_cycle(input longint line, input int snoop_
   return -1;
 endfunction
 
-// Fill a set with dirty lines and miss on a ninth tag with every start held
-task automatic race_evict_dirty(input int offset, output longint victim);
+// Fill a set with dirty or clean lines and miss on a ninth tag with every start held
+task automatic race_evict(input int offset, input bit dirty, output longint victim);
   longint evictions;
 
-  for (int t = 0; t < WAYS; t++) axi.issue(line_burst(1'b1, pool_line(t, offset), 0));
-  race_wait_idle(4000, "the writes that fill the set");
+  for (int t = 0; t < WAYS; t++) axi.issue(line_burst(dirty, pool_line(t, offset), 0));
+  race_wait_idle(4000, "the accesses that fill the set");
   for (int t = 0; t <= WAYS; t++) race_set("hold_start", pool_line(t, offset));
   evictions = race_stat("host_evictions", 0);
   axi.issue(line_burst(1'b0, pool_line(WAYS, offset), 0));
   race_wait_stat("host_evictions", 0, evictions + 1, 2000, "eviction request");
   victim = race_stat("host_last_evict_line", 0);
-  if (race_stat("line_last_request", victim) != D2H_DIRTY_EVICT)
-    tb_error($sformatf("dirty victim %h evicted with request %0d", victim,
-                       race_stat("line_last_request", victim)));
+  if (race_stat("line_last_request", victim) != (dirty ? D2H_DIRTY_EVICT : D2H_CLEAN_EVICT))
+    tb_error($sformatf("%s victim %h evicted with request %0d", dirty ? "dirty" : "clean",
+                       victim, race_stat("line_last_request", victim)));
 endtask
 
 task automatic race_release_set(input int offset);
@@ -193,12 +195,23 @@ endtask
   int snoop_mark;
   int response_mark;
   int count;
+  string snoop;
+  string grant;
+  string victim_kind;
+  string answer;
+  int discard;
   int delays[];
   bit good;
   int snoop_lists[2][8];
   axi_burst first;
   axi_burst second;
   axi_burst third;
+
+  if (!$value$plusargs("snoop=%s", snoop)) snoop = "data";
+  if (!$value$plusargs("victim=%s", victim_kind)) victim_kind = "dirty";
+  if (!$value$plusargs("answer=%s", answer)) answer = "pull";
+  if (!$value$plusargs("discard=%d", discard)) discard = 0;
+  if (!$value$plusargs("grant=%s", grant)) grant = "E";
 
   // Host answers at once unless a plusarg says otherwise
   void'(chx_model_set("latency_min", 0));
@@ -211,56 +224,60 @@ endtask
   seen_max = -(1 << 30);
 
   case (test_name)
-    // Review case R10: SnpData between GO-E and the data of a lone read
+    // Review case R10: a peer's snoop between the grant and the data of a lone read
     "race_nodata_snoop_fill": begin
+      string snoop_name;
+      int view;
+
+      snoop_name = snoop == "inv" ? "SnpInv" : "SnpData";
       race_set("peers", 1);
       for (int shift = -12; shift <= 20; shift++) begin
         count = shift + 12;
         line  = pool_line(count / 32, count % 32);
         race_set("hold_data", line);
-        race_grant(line, H2D_GO, GO_E);
+        race_grant(line, H2D_GO, grant == "S" ? GO_S : GO_E);
         axi.issue(line_burst(1'b0, line, 0));
-        race_wait_stat("line_go_sent", line, 1, 2000, "GO-E for the read");
+        race_wait_stat("line_go_sent", line, 1, 2000, "grant for the read");
         repeat (16) @(posedge clk);
         cq = race_line_cqid[line];
         snoop_mark = race_snoops.size();
 
-        // Peer read's SnpData and the held data, shift cycles apart
+        // Peer's snoop and the held data, shift cycles apart
         if (shift < 0) begin
-          race_set("peer_read", line);
+          race_set(snoop == "inv" ? "peer_write" : "peer_read", line);
           repeat (-shift) @(posedge clk);
           race_set("release_data", line);
         end else begin
           race_set("release_data", line);
           repeat (shift) @(posedge clk);
-          race_set("peer_read", line);
+          race_set(snoop == "inv" ? "peer_write" : "peer_read", line);
         end
-        race_wait_free(line, 2000, "the peer read");
+        race_wait_free(line, 2000, "the peer's snoop");
         race_wait_idle(2000, "the read");
         measured = race_snoop_cycle(line, snoop_mark) - race_fill_cycle[cq];
         if (measured < seen_min) seen_min = measured;
         if (measured > seen_max) seen_max = measured;
-        tb_info($sformatf("line %h: SnpData %0d cycles from the data, answered %0d, view %0d",
-                          line, measured, race_stat("line_last_response", line),
-                          race_stat("line_view", line)));
+        view = int'(race_stat("line_view", line));
+        tb_info($sformatf("line %h: %s %0d cycles from the data, answered %0d, view %0d", line,
+                          snoop_name, measured, race_stat("line_last_response", line), view));
 
-        // The peer holds S, so a write must ask for ownership
-        if (race_stat("line_view", line) == RaceViewE || race_stat("line_view", line) == RaceViewM)
-          tb_error($sformatf("model view of %h is %0d after RspSHitSE", line,
-                             race_stat("line_view", line)));
+        // The peer holds the line, so a write must ask for ownership
+        if (view == RaceViewE || view == RaceViewM)
+          tb_error($sformatf("model view of %h is %0d after the peer's snoop", line, view));
         requests = race_stat("line_requests", line);
         axi.issue(line_burst(1'b1, line, 0));
         race_wait_idle(2000, "the write");
         if (race_stat("line_requests", line) != requests + 1)
           tb_error($sformatf(
-                   "write to %h sent no request after RspSHitSE (SnpData %0d cycles from the data), so the line was kept E while the peer holds S",
-                   line, measured));
-        else if (race_stat("line_last_request", line) != D2H_RD_OWN_NO_DATA &&
-                 race_stat("line_last_request", line) != D2H_RD_OWN)
-          tb_error($sformatf("write to %h sent request %0d, not RdOwnNoData or RdOwn", line,
+                   "write to %h sent no request after the peer's %s (%0d cycles from the data), so the line was kept writable while the peer holds it",
+                   line, snoop_name, measured));
+        else if (race_stat("line_last_request", line) != D2H_RD_OWN &&
+                 (view == RaceViewI || race_stat("line_last_request", line) != D2H_RD_OWN_NO_DATA))
+          tb_error($sformatf("write to %h in model view %0d sent request %0d", line, view,
                              race_stat("line_last_request", line)));
       end
-      tb_info($sformatf("SnpData arrived %0d to %0d cycles from the data", seen_min, seen_max));
+      tb_info($sformatf("%s arrived %0d to %0d cycles from the data", snoop_name, seen_min,
+                        seen_max));
     end
 
     // Review case R11: SnpInv then SnpData of one transaction on a line granted M
@@ -312,15 +329,24 @@ endtask
       tb_info($sformatf("data arrived %0d to %0d cycles from the SnpInv", seen_min, seen_max));
     end
 
-    // Review case R12: read of a dirty victim while its write-back leaves
+    // Review case R12: read of a victim while its eviction completes
     "race_join_evict_free": begin
+      int grants;
+      longint pull_cycle;
+      longint data_cycle;
+
+      // Clean victims carry data, and a discard is honored when enabled
+      apb.write(REG_CTRL, discard | (victim_kind == "clean" ? CLEAN_E_DATA << 1 : 0));
+      race_set("discard_enable", discard);
       for (int shift = -8; shift <= 16; shift++) begin
-        race_evict_dirty(shift + 8, victim);
+        race_evict(shift + 8, victim_kind != "clean", victim);
         cq = race_line_cqid[victim];
         race_set("hold_go", victim);
+        if (answer == "drop") race_grant(victim, H2D_GO_WRITE_DROP, GO_I);
         race_release_set(shift + 8);
         repeat (30) @(posedge clk);
         requests = race_stat("line_writebacks", victim);
+        grants = int'(race_stat("line_go_sent", victim));
 
         // Read the victim shift cycles from the write-pull's release
         first = line_burst(1'b0, victim, 0);
@@ -333,27 +359,48 @@ endtask
           repeat (shift) @(posedge clk);
           axi.issue(first);
         end
-        race_wait_stat("line_writebacks", victim, requests + 1, 2000, "write-back");
+        // Take the cycles before the eviction's entry can be reused. The model
+        // counts a grant one cycle before the monitor sees it on the wire.
+        race_wait_stat("line_go_sent", victim, grants + 1, 2000, "write-pull");
+        repeat (2) @(posedge clk);
+        pull_cycle = race_grant_cycle[cq];
+        if (answer == "drop" && discard != 0 && victim_kind == "clean") begin
+          repeat (8) @(posedge clk);
+        end else begin
+          race_wait_stat("line_writebacks", victim, requests + 1, 2000, "write-back");
+          repeat (2) @(posedge clk);
+          data_cycle = race_writeback_cycle[cq];
+        end
 
         // Later operations on the line must not be lost
         axi.issue(line_burst(1'b1, victim, 0));
         axi.issue(line_burst(1'b0, victim, 0));
         race_wait_idle(4000, "the read of the victim");
         race_wait_free(victim, 2000, "the read of the victim");
-        measured = first.accept_cycle - race_writeback_cycle[cq];
+        measured = first.accept_cycle - pull_cycle;
         if (measured < seen_min) seen_min = measured;
         if (measured > seen_max) seen_max = measured;
-        tb_info($sformatf("victim %h: read accepted %0d cycles from its write-back data",
-                          victim, measured));
+        if (race_stat("line_writebacks", victim) != requests)
+          tb_info($sformatf("victim %h: read accepted %0d cycles from the write-pull, %0d from the write-back data",
+                            victim, measured, first.accept_cycle - data_cycle));
+        else
+          tb_info($sformatf("victim %h: read accepted %0d cycles from the write-pull, no write-back",
+                            victim, measured));
       end
-      tb_info($sformatf("reads accepted %0d to %0d cycles from the write-back data", seen_min,
+      tb_info($sformatf("reads accepted %0d to %0d cycles from the write-pull", seen_min,
                         seen_max));
     end
 
     // Eight snoops of one transaction between a grant and its data
     "race_eight_snoops_one_htx": begin
-      snoop_lists[0] = '{SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_DATA, SNP_CUR, SNP_INV};
-      snoop_lists[1] = '{SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_INV, SNP_DATA};
+      // The usual lists need data for six and seven snoops, the short ones for four
+      if ($test$plusargs("four_data")) begin
+        snoop_lists[0] = '{SNP_CUR, SNP_CUR, SNP_CUR, SNP_DATA, SNP_CUR, SNP_DATA, SNP_INV, SNP_CUR};
+        snoop_lists[1] = '{SNP_CUR, SNP_CUR, SNP_CUR, SNP_INV, SNP_CUR, SNP_DATA, SNP_INV, SNP_CUR};
+      end else begin
+        snoop_lists[0] = '{SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_DATA, SNP_CUR, SNP_INV};
+        snoop_lists[1] = '{SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_CUR, SNP_INV, SNP_DATA};
+      end
       for (int variant = 0; variant < 2; variant++) begin
         line = pool_line(4, variant);
         tb_info($sformatf("line %h: %s with two writes waiting, eight snoops before the data",
@@ -513,6 +560,7 @@ endtask
           waited++;
         end
         done_cycle = cycle;
+        repeat (2) @(posedge clk);
         if (race_snoops.size() == snoop_mark) begin
           tb_error($sformatf("the peer's %s sent no snoop to modified line %h",
                              kind == 0 ? "read" : "write", line));
@@ -597,7 +645,7 @@ endtask
     // Two reads wait on an eviction, a third arrives while they replay
     "bank_eviction_waiters_replay": begin
       for (int shift = 0; shift <= 20; shift += 2) begin
-        race_evict_dirty(shift / 2, victim);
+        race_evict(shift / 2, 1'b1, victim);
         requests = race_stat("line_requests", victim);
         first = new(1'b0, 6'd1, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
         second = new(1'b0, 6'd2, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
