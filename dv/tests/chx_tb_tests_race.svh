@@ -27,6 +27,7 @@ longint race_grant_cycle[TRK_ENTRIES];
 longint race_fill_cycle[TRK_ENTRIES];
 longint race_writeback_cycle[TRK_ENTRIES];
 int race_line_cqid[longint];
+longint race_data_credit_cycles[$];
 
 // Watch the host channels
 always @(posedge clk) begin
@@ -45,6 +46,7 @@ always @(posedge clk) begin
     if (d2h_req_valid === 1'b1) race_line_cqid[longint'(d2h_req.line)] = int'(d2h_req.cqid);
     if (h2d_rsp_valid && link_ready) race_grant_cycle[h2d_rsp.cqid] = cycle;
     if (h2d_data_valid && link_ready) race_fill_cycle[h2d_data.cqid] = cycle;
+    if (h2d_data_credit != 0 && link_ready) race_data_credit_cycles.push_back(cycle);
   end
 end
 
@@ -151,6 +153,15 @@ task automatic race_check_all_answers();
                     race_snoops.size(), checked.num(), checked.num() - failed));
 endtask
 
+// Cycles from a data message to the fill's pick, from the data credit return.
+// The credit comes back in the cycle after the fill takes the line, and the
+// fill takes it when its operation is first offered, two cycles after the pick.
+function automatic longint race_pick_offset(input longint data_cycle);
+  foreach (race_data_credit_cycles[i])
+  if (race_data_credit_cycles[i] > data_cycle) return race_data_credit_cycles[i] - 3 - data_cycle;
+  return -1000;
+endfunction
+
 // Cycle of the first snoop to the line since the mark, or -1
 function automatic longint race_snoop_cycle(input longint line, input int snoop_mark);
   for (int i = snoop_mark; i < race_snoops.size(); i++)
@@ -228,8 +239,13 @@ endtask
     "race_nodata_snoop_fill": begin
       string snoop_name;
       int view;
+      longint pick;
+      longint pick_min;
+      longint pick_max;
 
       snoop_name = snoop == "inv" ? "SnpInv" : "SnpData";
+      pick_min = 1 << 30;
+      pick_max = -(1 << 30);
       race_set("peers", 1);
       for (int shift = -12; shift <= 20; shift++) begin
         count = shift + 12;
@@ -258,8 +274,12 @@ endtask
         if (measured < seen_min) seen_min = measured;
         if (measured > seen_max) seen_max = measured;
         view = int'(race_stat("line_view", line));
-        tb_info($sformatf("line %h: %s %0d cycles from the data, answered %0d, view %0d", line,
-                          snoop_name, measured, race_stat("line_last_response", line), view));
+        pick = race_pick_offset(race_fill_cycle[cq]);
+        if (pick < pick_min) pick_min = pick;
+        if (pick > pick_max) pick_max = pick;
+        tb_info($sformatf(
+                "line %h: %s %0d cycles from the data, fill picked %0d after it, answered %0d, view %0d",
+                line, snoop_name, measured, pick, race_stat("line_last_response", line), view));
 
         // The peer holds the line, so a write must ask for ownership
         if (view == RaceViewE || view == RaceViewM)
@@ -276,8 +296,10 @@ endtask
           tb_error($sformatf("write to %h in model view %0d sent request %0d", line, view,
                              race_stat("line_last_request", line)));
       end
-      tb_info($sformatf("%s arrived %0d to %0d cycles from the data", snoop_name, seen_min,
-                        seen_max));
+      tb_info($sformatf("%s arrived %0d to %0d cycles from the data, fills picked %0d to %0d after it",
+                        snoop_name, seen_min, seen_max, pick_min, pick_max));
+      if (pick_min < seen_min || pick_max > seen_max)
+        tb_error("the snoops did not cover the cycles in which the fills were picked");
     end
 
     // Review case R11: SnpInv then SnpData of one transaction on a line granted M
@@ -334,6 +356,7 @@ endtask
       int grants;
       longint pull_cycle;
       longint data_cycle;
+      bit lookup_seen;
 
       // Clean victims carry data, and a discard is honored when enabled
       apb.write(REG_CTRL, discard | (victim_kind == "clean" ? CLEAN_E_DATA << 1 : 0));
@@ -380,15 +403,20 @@ endtask
         measured = first.accept_cycle - pull_cycle;
         if (measured < seen_min) seen_min = measured;
         if (measured > seen_max) seen_max = measured;
-        if (race_stat("line_writebacks", victim) != requests)
+        if (race_stat("line_writebacks", victim) != requests) begin
+          if (first.accept_cycle - data_cycle == -2) lookup_seen = 1'b1;
           tb_info($sformatf("victim %h: read accepted %0d cycles from the write-pull, %0d from the write-back data",
                             victim, measured, first.accept_cycle - data_cycle));
-        else
+        end else
           tb_info($sformatf("victim %h: read accepted %0d cycles from the write-pull, no write-back",
                             victim, measured));
       end
       tb_info($sformatf("reads accepted %0d to %0d cycles from the write-pull", seen_min,
                         seen_max));
+
+      // A read accepted two cycles before the data leaves compares its line in that cycle
+      if (answer == "pull" && !lookup_seen)
+        tb_error("no read looked its line up in the cycle the write-back data left");
     end
 
     // Eight snoops of one transaction between a grant and its data
@@ -647,9 +675,10 @@ endtask
       for (int shift = 0; shift <= 20; shift += 2) begin
         race_evict(shift / 2, 1'b1, victim);
         requests = race_stat("line_requests", victim);
+        // One ID, because only reads of one ID must return in arrival order
         first = new(1'b0, 6'd1, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
-        second = new(1'b0, 6'd2, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
-        third = new(1'b0, 6'd3, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+        second = new(1'b0, 6'd1, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+        third = new(1'b0, 6'd1, addr_t'(victim) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
         axi.issue(first);
         axi.issue(second);
         repeat (40) @(posedge clk);
