@@ -218,6 +218,7 @@ endtask
   axi_burst second;
   axi_burst third;
 
+  // Scenario parameters
   if (!$value$plusargs("snoop=%s", snoop)) snoop = "data";
   if (!$value$plusargs("victim=%s", victim_kind)) victim_kind = "dirty";
   if (!$value$plusargs("answer=%s", answer)) answer = "pull";
@@ -270,6 +271,10 @@ endtask
         end
         race_wait_free(line, 2000, "the peer's snoop");
         race_wait_idle(2000, "the read");
+        if (race_snoop_cycle(line, snoop_mark) < 0) begin
+          tb_error($sformatf("the peer's transaction on %h sent no snoop", line));
+          continue;
+        end
         measured = race_snoop_cycle(line, snoop_mark) - race_fill_cycle[cq];
         if (measured < seen_min) seen_min = measured;
         if (measured > seen_max) seen_max = measured;
