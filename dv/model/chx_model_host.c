@@ -353,9 +353,10 @@ static void start_read(uint64_t now, line_t *line, txn_t *txn) {
   /* An upgrade carries data only when a snoop removed the S copy */
   if (txn->opcode == MREQ_RDOWNNODATA) with_data = line->dut_dir == DIR_I;
 
-  /* Directory */
+  /* Directory. An upgrade that fails keeps its requester listed as a sharer,
+     because the device reads its S copy until it applies the grant. */
   if (outcome_err) {
-    line->dut_dir = DIR_I;
+    if (!(txn->opcode == MREQ_RDOWNNODATA && line->dut_dir == DIR_S)) line->dut_dir = DIR_I;
   } else if (txn->opcode == MREQ_RDSHARED) {
     for (p = 0; p < cfg.peers; p++)
       if (line->peer_dir[p] == DIR_X) line->peer_dir[p] = DIR_S;
