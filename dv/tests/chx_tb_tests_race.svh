@@ -28,6 +28,10 @@ longint race_fill_cycle[TRK_ENTRIES];
 longint race_writeback_cycle[TRK_ENTRIES];
 int race_line_cqid[longint];
 longint race_data_credit_cycles[$];
+bit race_data_owed[256];
+bit race_answer_owed[256];
+longint race_snoops_done;
+longint race_snoop_credits;
 
 // Watch the host channels
 always @(posedge clk) begin
@@ -36,11 +40,28 @@ always @(posedge clk) begin
       race_snoops.push_back('{cycle, int'(h2d_req.uqid), int'(h2d_req.opcode),
                              longint'(h2d_req.line)});
       race_snoop_line[h2d_req.uqid] = longint'(h2d_req.line);
+      race_answer_owed[h2d_req.uqid] = 1'b1;
     end
-    if (d2h_rsp_valid === 1'b1)
+    if (d2h_rsp_valid === 1'b1) begin
       race_responses.push_back('{cycle, int'(d2h_rsp.uqid), int'(d2h_rsp.opcode),
                                 race_snoop_line[d2h_rsp.uqid]});
-    if (d2h_data_valid === 1'b1 && d2h_data.is_snoop) race_snoop_data_cycle[d2h_data.tag] = cycle;
+      race_answer_owed[d2h_rsp.uqid] = 1'b0;
+      race_data_owed[d2h_rsp.uqid] = d2h_rsp.opcode inside {RSP_S_FWD_M, RSP_I_FWD_M, RSP_V_FWD_V};
+      if (!race_data_owed[d2h_rsp.uqid]) race_snoops_done++;
+    end
+    if (d2h_data_valid === 1'b1 && d2h_data.is_snoop) begin
+      race_snoop_data_cycle[d2h_data.tag] = cycle;
+      if (race_data_owed[d2h_data.tag] && !race_answer_owed[d2h_data.tag]) race_snoops_done++;
+      race_data_owed[d2h_data.tag] = 1'b0;
+    end
+
+    // A snoop credit comes back only for a snoop whose response and data have left
+    race_snoop_credits += longint'(h2d_req_credit);
+    if (h2d_req_credit > 1)
+      tb_error($sformatf("%0d snoop credits returned in one cycle", h2d_req_credit));
+    if (race_snoop_credits > race_snoops_done)
+      tb_error($sformatf("%0d snoop credits returned for %0d completed snoops",
+                         race_snoop_credits, race_snoops_done));
     if (d2h_data_valid === 1'b1 && !d2h_data.is_snoop)
       race_writeback_cycle[d2h_data.tag[CQID_W-1:0]] = cycle;
     if (d2h_req_valid === 1'b1) race_line_cqid[longint'(d2h_req.line)] = int'(d2h_req.cqid);
@@ -151,6 +172,8 @@ task automatic race_check_all_answers();
   end
   tb_info($sformatf("%0d snoops to %0d lines, %0d lines answered once each in arrival order",
                     race_snoops.size(), checked.num(), checked.num() - failed));
+  tb_info($sformatf("%0d snoops completed, %0d snoop credits returned", race_snoops_done,
+                    race_snoop_credits));
 endtask
 
 // Cycles from a data message to the fill's pick, from the data credit return.
