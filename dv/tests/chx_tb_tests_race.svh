@@ -233,6 +233,7 @@ endtask
   string grant;
   string victim_kind;
   string answer;
+  string pair;
   int discard;
   int delays[];
   bit good;
@@ -247,6 +248,7 @@ endtask
   if (!$value$plusargs("answer=%s", answer)) answer = "pull";
   if (!$value$plusargs("discard=%d", discard)) discard = 0;
   if (!$value$plusargs("grant=%s", grant)) grant = "E";
+  if (!$value$plusargs("pair=%s", pair)) pair = "inv_data";
 
   // Host answers at once unless a plusarg says otherwise
   void'(chx_model_set("latency_min", 0));
@@ -330,7 +332,7 @@ endtask
         tb_error("the snoops did not cover the cycles in which the fills were picked");
     end
 
-    // Review case R11: SnpInv then SnpData of one transaction on a line granted M
+    // Review case R11: two snoops of one transaction on a line granted M
     "race_snoop_pair_pending_m": begin
       count = 0;
       for (int gap = 0; gap < 4; gap++)
@@ -354,8 +356,8 @@ endtask
           race_set("release_data", line);
           repeat (-delay) @(posedge clk);
         end
-        race_set("snoop_first", SNP_INV);
-        race_set("snoop_second", SNP_DATA);
+        race_set("snoop_first", pair == "data_inv" ? SNP_DATA : pair == "cur_data" ? SNP_CUR : SNP_INV);
+        race_set("snoop_second", pair == "data_inv" ? SNP_INV : SNP_DATA);
         race_set("snoop_gap", gap);
         race_set("inject_snoop", line);
         if (delay >= 0) begin
@@ -371,12 +373,12 @@ endtask
         if (measured > seen_max) seen_max = measured;
         if (race_snoops.size() >= snoop_mark + 2 && race_responses.size() >= response_mark + 2)
           tb_info($sformatf(
-                  "line %h: snoops %0d idle cycles apart, data %0d cycles from the SnpInv, answered %0d and %0d",
+                  "line %h: snoops %0d idle cycles apart, data %0d cycles from the first, answered %0d and %0d",
                   line, race_snoops[snoop_mark+1].cycle - race_snoops[snoop_mark].cycle - 1,
                   measured, race_responses[response_mark].opcode,
                   race_responses[response_mark+1].opcode));
       end
-      tb_info($sformatf("data arrived %0d to %0d cycles from the SnpInv", seen_min, seen_max));
+      tb_info($sformatf("data arrived %0d to %0d cycles from the first snoop", seen_min, seen_max));
     end
 
     // Review case R12: read of a victim while its eviction completes
