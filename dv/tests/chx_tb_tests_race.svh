@@ -247,7 +247,7 @@ endtask
   if (!$value$plusargs("victim=%s", victim_kind)) victim_kind = "dirty";
   if (!$value$plusargs("answer=%s", answer)) answer = "pull";
   if (!$value$plusargs("discard=%d", discard)) discard = 0;
-  if (!$value$plusargs("grant=%s", grant)) grant = "E";
+  if (!$value$plusargs("grant=%s", grant)) grant = test_name == "race_snoop_pair_pending_m" ? "M" : "E";
   if (!$value$plusargs("pair=%s", pair)) pair = "inv_data";
 
   // Host answers at once unless a plusarg says otherwise
@@ -340,12 +340,25 @@ endtask
         line = pool_line(2 + count / 32, count % 32);
         count++;
         race_set("hold_data", line);
-        race_grant(line, H2D_GO, GO_M);
+
+        // A write miss granted M, or a read granted E with a write waiting on it
+        if (grant == "E") begin
+          race_set("hold_go", line);
+          race_grant(line, H2D_GO, GO_E);
+          axi.issue(line_burst(1'b0, line, 0));
+          race_wait_stat("line_requests", line, 1, 2000, "read request");
+        end else begin
+          race_grant(line, H2D_GO, GO_M);
+        end
         first = new(1'b1, axi_id_t'(count), addr_t'(line) << LINE_OFFSET_W, 0, 6,
                     AXI_BURST_INCR);
         fill_write(first, 0);
         axi.issue(first);
-        race_wait_stat("line_go_sent", line, 1, 2000, "GO-M for the write");
+        if (grant == "E") begin
+          repeat (40) @(posedge clk);
+          race_set("release_go", line);
+        end
+        race_wait_stat("line_go_sent", line, 1, 2000, "grant");
         repeat (16) @(posedge clk);
         cq = race_line_cqid[line];
         snoop_mark = race_snoops.size();
