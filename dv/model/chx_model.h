@@ -226,6 +226,7 @@ typedef struct config {
   int peer_permille;
   int snoop_permille;
   int multi_snoop_permille;
+  int snoops_max;
   int latency_min;
   int latency_max;
   int go_mix;

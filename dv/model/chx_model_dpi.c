@@ -170,6 +170,7 @@ int chx_model_set(const char *name, int value) {
       {"peer_permille", &cfg.peer_permille},
       {"snoop_permille", &cfg.snoop_permille},
       {"multi_snoop_permille", &cfg.multi_snoop_permille},
+      {"snoops_max", &cfg.snoops_max},
       {"latency_min", &cfg.latency_min},
       {"latency_max", &cfg.latency_max},
       {"go_mix", &cfg.go_mix},

@@ -550,7 +550,8 @@ static int snoops_needed(line_t *line, txn_t *txn) {
       return rnd_permille(cfg.multi_snoop_permille) ? 2 : 1;
     case TXN_SNOOP_ONLY:
       if (txn->nsnoops > 0) return txn->nsnoops;
-      return rnd_permille(cfg.multi_snoop_permille) ? 2 : 1;
+      if (!rnd_permille(cfg.multi_snoop_permille)) return 1;
+      return cfg.snoops_max > 2 ? (int)rnd_range(2, (uint32_t)cfg.snoops_max) : 2;
     case TXN_FINAL:
       return 1;
     default:
@@ -598,6 +599,7 @@ static int start_txn(uint64_t now, line_t *line, txn_t *txn) {
     send_snoop(now, line, txn, opcode);
   }
   if (count == 2) stat_add("snoop_pairs", 1);
+  if (count > 2) stat_add("snoop_groups", 1);
   if (txn->snoops_pending == 0) finish_host_txn(now, line, txn);
   return 1;
 }

@@ -100,6 +100,7 @@ task automatic apply_settings();
       "peer_permille",
       "snoop_permille",
       "multi_snoop_permille",
+      "snoops_max",
       "latency_min",
       "latency_max",
       "go_mix",
