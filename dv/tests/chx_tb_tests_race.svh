@@ -242,15 +242,16 @@ endtask
   axi_burst second;
   axi_burst third;
 
-  // Scenario parameters
+  // Read the scenario parameters
   if (!$value$plusargs("snoop=%s", snoop)) snoop = "data";
   if (!$value$plusargs("victim=%s", victim_kind)) victim_kind = "dirty";
   if (!$value$plusargs("answer=%s", answer)) answer = "pull";
   if (!$value$plusargs("discard=%d", discard)) discard = 0;
-  if (!$value$plusargs("grant=%s", grant)) grant = test_name == "race_snoop_pair_pending_m" ? "M" : "E";
+  if (!$value$plusargs("grant=%s", grant))
+    grant = test_name == "race_snoop_pair_pending_m" ? "M" : "E";
   if (!$value$plusargs("pair=%s", pair)) pair = "inv_data";
 
-  // Host answers at once unless a plusarg says otherwise
+  // Let the host answer at once unless a plusarg says otherwise
   void'(chx_model_set("latency_min", 0));
   void'(chx_model_set("latency_max", 0));
   build_pool(9, 32);
@@ -284,7 +285,7 @@ endtask
         cq = race_line_cqid[line];
         snoop_mark = race_snoops.size();
 
-        // Peer's snoop and the held data, shift cycles apart
+        // Send the peer's snoop and release the data shift cycles apart
         if (shift < 0) begin
           race_set(snoop == "inv" ? "peer_write" : "peer_read", line);
           repeat (-shift) @(posedge clk);
@@ -311,7 +312,7 @@ endtask
                 "line %h: %s %0d cycles from the data, fill picked %0d after it, answered %0d, view %0d",
                 line, snoop_name, measured, pick, race_stat("line_last_response", line), view));
 
-        // The peer holds the line, so a write must ask for ownership
+        // Write the line, which must ask for ownership while the peer holds it
         if (view == RaceViewE || view == RaceViewM)
           tb_error($sformatf("model view of %h is %0d after the peer's snoop", line, view));
         requests = race_stat("line_requests", line);
@@ -341,7 +342,7 @@ endtask
         count++;
         race_set("hold_data", line);
 
-        // A write miss granted M, or a read granted E with a write waiting on it
+        // Miss with a write granted M, or with a read granted E and a write waiting
         if (grant == "E") begin
           race_set("hold_go", line);
           race_grant(line, H2D_GO, GO_E);
@@ -401,7 +402,7 @@ endtask
       longint data_cycle;
       bit lookup_seen;
 
-      // Clean victims carry data, and a discard is honored when enabled
+      // Set the clean-victim policy and the discard bit
       apb.write(REG_CTRL, discard | (victim_kind == "clean" ? CLEAN_E_DATA << 1 : 0));
       race_set("discard_enable", discard);
       for (int shift = -8; shift <= 16; shift++) begin
@@ -438,7 +439,7 @@ endtask
           data_cycle = race_writeback_cycle[cq];
         end
 
-        // Later operations on the line must not be lost
+        // Follow with a write and a read, which must not be lost
         axi.issue(line_burst(1'b1, victim, 0));
         axi.issue(line_burst(1'b0, victim, 0));
         race_wait_idle(4000, "the read of the victim");
@@ -531,7 +532,7 @@ endtask
                           race_grant_cycle[cq] - race_fill_cycle[cq],
                           race_stat("line_view", line)));
 
-        // Installed E: a read hits and a write upgrades silently
+        // Check the line is E: a read hits and a write upgrades silently
         requests = race_stat("line_requests", line);
         axi.issue(line_burst(1'b0, line, 0));
         axi.issue(line_burst(1'b1, line, 0));
@@ -652,7 +653,7 @@ endtask
           tb_error($sformatf("host completed the peer's transaction on %h in cycle %0d, before the device's response and data",
                              line, done_cycle));
 
-        // The device keeps S after SnpData and nothing after SnpInv
+        // Read the line, which hits after SnpData and misses after SnpInv
         requests = race_stat("line_requests", line);
         measured = race_stat("line_view", line);
         axi.issue(line_burst(1'b0, line, 0));
