@@ -5,10 +5,13 @@
 `ifndef CHX_TB_TESTS_SYS_CASES
 `define CHX_TB_TESTS_SYS_CASES
 
-    "sys_stream_fill_rate": test_sys_fill_rate(MODE_STREAM);
-    "sys_wb_fill_rate": test_sys_fill_rate(MODE_WB);
-    "sys_snoop_latency": test_sys_snoop_latency(1'b0);
-    "sys_snoop_latency_one_bank": test_sys_snoop_latency(1'b1);
+    "sys_stream_fill_rate": test_sys_fill_rate(MODE_STREAM, SysFillSequential);
+    "sys_stream_fill_random": test_sys_fill_rate(MODE_STREAM, SysFillRandom);
+    "sys_stream_fill_even_five": test_sys_fill_rate(MODE_STREAM, SysFillEvenFive);
+    "sys_wb_fill_rate": test_sys_fill_rate(MODE_WB, SysFillSequential);
+    "sys_snoop_latency": test_sys_snoop_latency(SysSnoopBothBanks);
+    "sys_snoop_latency_one_bank": test_sys_snoop_latency(SysSnoopOneBank);
+    "sys_snoop_latency_one_row": test_sys_snoop_latency(SysSnoopOneRow);
     "sys_hit_per_bank": test_sys_hit_per_bank();
     "sys_same_id_full_set": test_sys_same_id_full_set();
     "sys_merge_rate": test_sys_merge_rate();
@@ -27,6 +30,20 @@
 
 localparam longint SysBase = 40'h00_0200_0000;
 localparam int SysWaitLimit = 200000;
+
+// Read patterns of the fill rate tests
+typedef enum int {
+  SysFillSequential,
+  SysFillRandom,
+  SysFillEvenFive
+} sys_fill_pattern_e;
+
+// Snoop targets of the latency tests
+typedef enum int {
+  SysSnoopBothBanks,
+  SysSnoopOneBank,
+  SysSnoopOneRow
+} sys_snoop_target_e;
 
 // Region table as software set it
 typedef struct {
@@ -454,12 +471,55 @@ task automatic sys_check_wrinv_order(input axi_burst writes[$], input longint fi
 endtask
 
 // Fill rate of reads to distinct lines against a 200-cycle host
-task automatic test_sys_fill_rate(input int mode);
+function automatic string sys_fill_name(input int mode, input sys_fill_pattern_e pattern);
+  if (mode != MODE_STREAM) return "wb_warm";
+  case (pattern)
+    SysFillRandom: return "stream_random";
+    SysFillEvenFive: return "stream_even_five";
+    default: return "stream";
+  endcase
+endfunction
+
+// Bursts of a pattern, as first line and length, never across 4 KiB
+task automatic sys_fill_bursts(input sys_fill_pattern_e pattern, input longint first,
+                               input int total_lines, output longint lines[$], output int lengths[$]);
+  longint cursor = first;
+  int placed = 0;
+
+  lines = {};
+  lengths = {};
+  while (placed < total_lines) begin
+    longint line = cursor;
+    int length = 8;
+    case (pattern)
+      SysFillRandom: begin
+        line   = cursor + longint'($urandom_range(16));
+        length = $urandom_range(16, 1);
+      end
+      SysFillEvenFive: begin
+        length = 5;
+        if ((line % 64) + 5 > 64) line = line + 64 - (line % 64);
+      end
+      default: ;
+    endcase
+    if (int'(line % 64) + length > 64) length = 64 - int'(line % 64);
+    if (placed + length > total_lines) length = total_lines - placed;
+    lines.push_back(line);
+    lengths.push_back(length);
+    placed += length;
+    cursor = (pattern == SysFillEvenFive) ? line + 10 : line + longint'(length);
+  end
+endtask
+
+task automatic test_sys_fill_rate(input int mode, input sys_fill_pattern_e pattern);
   localparam int Lines = 8;
+  localparam int TotalLines = 5120;
   longint first = SysBase + 40'h2_0000;
   longint warm = SysBase + 40'h1_0000;
-  int total_bursts = 640;
   int margin = 400;
+  longint burst_lines[$];
+  int burst_lengths[$];
+  longint bank_lines[BANKS];
   longint start_fills;
   longint start_cycle = 0;
   longint end_fills;
@@ -481,28 +541,40 @@ task automatic test_sys_fill_rate(input int mode);
     axi.wait_idle();
   end
 
+  // Build the bursts and count their lines in each bank
+  sys_fill_bursts(pattern, first, TotalLines, burst_lines, burst_lengths);
+  bank_lines = '{default: 0};
+  foreach (burst_lines[i])
+  for (int k = 0; k < burst_lengths[i]; k++) bank_lines[(burst_lines[i]+k)%BANKS]++;
+  tb_info($sformatf(
+          "%0d bursts, %0d lines, %0d in bank 0 and %0d in bank 1",
+          burst_lines.size(),
+          TotalLines,
+          bank_lines[0],
+          bank_lines[1]
+          ));
+
   evictions_before = host.d2h_req_count[D2H_DIRTY_EVICT] + host.d2h_req_count[D2H_CLEAN_EVICT] +
   host.d2h_req_count[D2H_CLEAN_EVICT_ND];
   fills_before = host.h2d_sent[2];
-  tb_info($sformatf(
-          "stream %0d bursts of %0d lines in %s mode", total_bursts, Lines, sys_mode_name(mode)));
+  tb_info($sformatf("stream the bursts in %s mode", sys_mode_name(mode)));
   fork
-    for (int i = 0; i < total_bursts; i++) begin
+    foreach (burst_lines[i]) begin
       while (axi.pending_count() >= AXI_RD_OUTSTANDING) @(posedge clk);
-      axi.issue(sys_burst(1'b0, first + Lines * i, Lines - 1, 0, i % AXI_IDS));
+      axi.issue(sys_burst(1'b0, burst_lines[i], burst_lengths[i] - 1, 0, i % AXI_IDS));
       if (i % 160 == 159) tb_info($sformatf("issued %0d bursts", i + 1));
     end
   join_none
   while (host.h2d_sent[2] - fills_before < margin) @(posedge clk);
   start_fills = host.h2d_sent[2];
   start_cycle = cycle;
-  while (host.h2d_sent[2] - fills_before < total_bursts * Lines - margin) @(posedge clk);
+  while (host.h2d_sent[2] - fills_before < TotalLines - margin) @(posedge clk);
   end_fills = host.h2d_sent[2];
   end_cycle = cycle;
   axi.wait_idle();
 
   rate = real'(end_fills - start_fills) / real'(end_cycle - start_cycle);
-  $display("MEASURE %s_fills_per_cycle %0.3f", mode == MODE_STREAM ? "stream" : "wb_warm", rate);
+  $display("MEASURE %s_fills_per_cycle %0.3f", sys_fill_name(mode, pattern), rate);
   tb_info($sformatf(
           "%0d fills in cycles %0d to %0d", end_fills - start_fills, start_cycle, end_cycle));
   if (rate < 0.55)
@@ -516,43 +588,70 @@ task automatic test_sys_fill_rate(input int mode);
   if (mode == MODE_WB && host.d2h_req_count[D2H_DIRTY_EVICT] + host.d2h_req_count[D2H_CLEAN_EVICT] +
   host.d2h_req_count[D2H_CLEAN_EVICT_ND] != evictions_before)
     tb_error("clean victims sent eviction messages under the reset clean-victim policy");
-  if (host.h2d_sent[2] - fills_before != total_bursts * Lines)
-    tb_error(
-        $sformatf(
-        "%0d fills for %0d distinct lines", host.h2d_sent[2] - fills_before, total_bursts * Lines
-        ));
+  if (host.h2d_sent[2] - fills_before != TotalLines)
+    tb_error($sformatf(
+             "%0d fills for %0d distinct lines", host.h2d_sent[2] - fills_before, TotalLines));
   finish_test();
 endtask
 
 // Snoop response latency under saturated accelerator traffic
-task automatic test_sys_snoop_latency(input bit one_bank);
+task automatic test_sys_snoop_latency(input sys_snoop_target_e target);
   longint first = SysBase;
   int traffic_lines = 3072;
   logic [31:0] register_max;
 
-  sys_model(0, 0, 2, 40, 1);
+  // Hold the data of the one-row storm back, so that later writes to a line replay
+  if (target == SysSnoopOneRow) begin
+    sys_model(0, 0, 2, 4, 1);
+    void'(chx_model_set("data_latency_min", 100));
+    void'(chx_model_set("data_latency_max", 150));
+  end else begin
+    sys_model(0, 0, 2, 40, 1);
+  end
   void'(chx_model_set("snoop_permille", 1000));
   void'(chx_model_set("multi_snoop_permille", 300));
   void'(chx_model_set("queue_limit", 256));
-  for (int k = 0; k < 64; k++) chx_model_add_line(first + (one_bank ? 2 * k : k));
+
+  // Snoop lines, where bank-0 lines of data row 0 are every eighth line
+  for (int k = 0; k < 64; k++)
+  case (target)
+    SysSnoopOneBank: chx_model_add_line(first + 2 * k);
+    SysSnoopOneRow: chx_model_add_line(first + 8 * k);
+    default: chx_model_add_line(first + k);
+  endcase
   axi.watchdog_cycles = 5000;
   sys_start();
   host.clear_snoop_latency();
-  tb_info(
-      $sformatf(
-      "snoop storm on %s with the accelerator port saturated", one_bank ? "bank 0" : "both banks"
-      ));
+  case (target)
+    SysSnoopOneBank: tb_info("snoop storm on bank 0 with the accelerator port saturated");
+    SysSnoopOneRow:
+    tb_info("snoop storm on one row of bank 0, partial write misses to other lines of the row");
+    default: tb_info("snoop storm on both banks with the accelerator port saturated");
+  endcase
   for (int i = 0; i < 4000; i++) begin
     axi_burst burst;
     while (axi.pending_count() >= 2 * AXI_RD_OUTSTANDING) @(posedge clk);
-    if ($urandom_range(1)) burst = sys_random_burst(first, traffic_lines, 1'b0);
-    else if (one_bank) burst = sys_burst(1'b1, first + 2 * $urandom_range(63), 0, 60, $urandom);
-    else burst = sys_random_burst(first, 64, 1'b1);
+    if (target == SysSnoopOneRow) begin
+      burst = sys_burst(1'b1, first + 8 * (64 + i / 4), 0, 0, $urandom);
+    end else if ($urandom_range(1)) begin
+      burst = sys_random_burst(first, traffic_lines, 1'b0);
+    end else if (target == SysSnoopOneBank) begin
+      burst = sys_burst(1'b1, first + 2 * $urandom_range(63), 0, 60, $urandom);
+    end else begin
+      burst = sys_random_burst(first, 64, 1'b1);
+    end
     axi.issue(burst);
+    if (i % 1000 == 999) tb_info($sformatf("issued %0d bursts", i + 1));
   end
   axi.wait_idle();
   void'(chx_model_set("snoop_permille", 0));
   sys_wait_model_idle(20000);
+
+  // Write back the written lines, which lie outside the snooped lines
+  if (target == SysSnoopOneRow) begin
+    sys_flush(SysWaitLimit);
+    sys_wait_model_idle(20000);
+  end
 
   apb.read(sys_stat_addr(STAT_SNOOP_MAX_LAT), register_max);
   $display("MEASURE port_snoop_response_max_cycles %0d", host.snoop_latency_max);
