@@ -38,6 +38,7 @@ module chx_ctrl
   localparam int unsigned VlogCountW = $clog2(VLOG_ENTRIES + 1);
 
   violation_t [VioSources-1:0] vio;
+  violation_t [VioSources-1:0] vio_q;
   logic [VioCountW-1:0] vio_count;
   logic mode_start;
   logic flush_start;
@@ -61,6 +62,16 @@ module chx_ctrl
     vio_count = '0;
     for (int unsigned source = 0; source < VioSources; source++) begin
       vio_count = vio_count + VioCountW'(vio[source].valid);
+    end
+  end
+
+  // Register the reports before the log. They arrive late from the other units, and the log's
+  // room and overflow count cannot take them in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vio_q <= '0;
+    end else begin
+      vio_q <= vio;
     end
   end
 
@@ -121,7 +132,7 @@ module chx_ctrl
   ) u_vlog (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .vio_i           (vio),
+      .vio_i           (vio_q),
       .pop_i           (vlog_pop),
       .overflow_clear_i(vlog_overflow_clear),
       .count_o         (vlog_count),
