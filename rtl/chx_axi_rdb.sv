@@ -22,7 +22,7 @@ module chx_axi_rdb
     output logic                   idle_o
 );
 
-  localparam int unsigned IndexWidth = RDB_IDX_W + 1;
+  localparam int unsigned IndexWidth = RDB_IDX_W;
   localparam int unsigned OutputDepth = 3;
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
   localparam logic [OutputCountWidth-1:0] OutputCredits = OutputCountWidth'(OutputDepth);
@@ -46,7 +46,11 @@ module chx_axi_rdb
   logic [RDB_ENTRIES-1:0] old_q;
   axi_id_t id_q[RDB_ENTRIES];
   logic [RDB_ENTRIES-1:0] last_q;
+  logic [RDB_ENTRIES-1:0] bank_q;
   rdb_index_t alloc_index;
+  logic free_found;
+  rdb_index_t free_index;
+  logic [RDB_ENTRIES-1:0] unused_free_onehot;
 
   // Ordering and selection
   logic [RDB_ENTRIES-1:0] head;
@@ -60,11 +64,10 @@ module chx_axi_rdb
   logic select_found;
   rdb_index_t select_index;
   logic select_fire;
-  logic select_bank;
-  slot_t select_slot;
   logic credit_ok;
 
   // Read stage
+  logic read_enable;
   logic load_valid_q;
   rdb_index_t load_index_q;
   logic load_bank;
@@ -73,24 +76,23 @@ module chx_axi_rdb
   logic output_push_ready;
   logic [OutputCountWidth-1:0] output_count;
 
-  assign alloc_index = {alloc_bank_i, alloc_slot_i};
+  assign alloc_index = alloc_slot_i;
 
-  // Offer the lowest free slot of each half
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_free
-    logic [RDB_BANK_ENTRIES-1:0] unused_onehot;
+  // Offer the lowest free slot of the pool to both banks
+  chx_find_first #(
+      .N(RDB_ENTRIES)
+  ) u_free_first (
+      .in_i    (free_q),
+      .found_o (free_found),
+      .index_o (free_index),
+      .onehot_o(unused_free_onehot)
+  );
 
-    chx_find_first #(
-        .N(RDB_BANK_ENTRIES)
-    ) u_free_first (
-        .in_i    (free_q[bank*RDB_BANK_ENTRIES+:RDB_BANK_ENTRIES]),
-        .found_o (free_valid_o[bank]),
-        .index_o (free_slot_o[bank]),
-        .onehot_o(unused_onehot)
-    );
-  end
+  assign free_valid_o = {BANKS{free_found}};
+  assign free_slot_o = {BANKS{free_index}};
 
   // Pick one head whose data is here, round robin from above the last winner
-  assign eligible  = present_q & head;
+  assign eligible = present_q & head;
   assign credit_ok = (output_count + OutputCountWidth'(load_valid_q)) < OutputCredits;
 
   // Find the lowest request in two levels, of groups and within a group
@@ -151,8 +153,6 @@ module chx_axi_rdb
   assign select_found = request_found;
   assign select_index = masked_found ? masked_index : request_index;
   assign select_fire = select_found && credit_ok;
-  assign select_bank = select_index[IndexWidth-1];
-  assign select_slot = select_index[RDB_IDX_W-1:0];
 
   // Keep the last winner and favour the entries above it. The mask is decoded from the register
   // in the cycle of use, beside the head logic, to keep it off the end of the select path.
@@ -202,9 +202,9 @@ module chx_axi_rdb
     end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (bank_axi_rdb_valid_i[bank]) begin
-        present_d[{1'(bank), bank_axi_rdb_i[bank].slot}] = 1'b1;
-        error_d[{1'(bank), bank_axi_rdb_i[bank].slot}]   = bank_axi_rdb_i[bank].error;
-        pending_d[{1'(bank), bank_axi_rdb_i[bank].slot}] = 1'b0;
+        present_d[bank_axi_rdb_i[bank].slot] = 1'b1;
+        error_d[bank_axi_rdb_i[bank].slot]   = bank_axi_rdb_i[bank].error;
+        pending_d[bank_axi_rdb_i[bank].slot] = 1'b0;
       end
     end
   end
@@ -229,13 +229,19 @@ module chx_axi_rdb
     if (alloc_valid_i) begin
       id_q[alloc_index]   <= alloc_id_i;
       last_q[alloc_index] <= alloc_last_i;
+      bank_q[alloc_index] <= alloc_bank_i;
     end
   end
 
-  // Line storage, one half a bank
+  // Line storage, one half a bank with a word for every slot of the pool, so both banks can
+  // write in one cycle. Both halves are read whenever a line is present, and the entry's bank
+  // picks the line in the load cycle. That keeps the bank lookup and the select result off the
+  // read enables of the sixteen macros.
+  assign read_enable = (present_q != '0);
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ram
     chx_ram_1r1w #(
-        .DEPTH(RDB_BANK_ENTRIES),
+        .DEPTH(RDB_ENTRIES),
         .WIDTH(LINE_W)
     ) u_ram (
         .clk_i          (clk_i),
@@ -243,8 +249,8 @@ module chx_axi_rdb
         .write_i        (bank_axi_rdb_valid_i[bank]),
         .write_address_i(bank_axi_rdb_i[bank].slot),
         .write_data_i   (bank_axi_rdb_i[bank].data),
-        .read_i         (select_fire && (select_bank == 1'(bank))),
-        .read_address_i (select_slot),
+        .read_i         (read_enable),
+        .read_address_i (select_index),
         .read_data_o    (ram_read_data[bank])
     );
   end
@@ -265,7 +271,7 @@ module chx_axi_rdb
   end
 
   // Load the R output queue; an error beat carries zero data
-  assign load_bank = load_index_q[IndexWidth-1];
+  assign load_bank = bank_q[load_index_q];
   assign load_beat = '{
           id: id_q[load_index_q],
           data: error_q[load_index_q] ? '0 : ram_read_data[load_bank],
@@ -292,6 +298,6 @@ module chx_axi_rdb
   assign idle_o = (old_q == '0);
 
   logic unused_rdb;
-  assign unused_rdb = output_push_ready;
+  assign unused_rdb = ^{output_push_ready, unused_free_onehot};
 
 endmodule

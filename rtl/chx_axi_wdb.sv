@@ -47,6 +47,7 @@ module chx_axi_wdb
   localparam logic [ShareWidth-1:0] ShareLast = ShareWidth'(PullSharePeriod - 1);
 
   typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [$clog2(WDB_ENTRIES)-1:0] wdb_slot_t;
 
   typedef struct packed {
     entry_t entry;
@@ -55,8 +56,8 @@ module chx_axi_wdb
   } burst_t;
 
   typedef struct packed {
-    slot_t slot;
-    logic  full;
+    wdb_slot_t slot;
+    logic      full;
   } slot_ref_t;
 
   // Bursts waiting for W beats
@@ -80,14 +81,14 @@ module chx_axi_wdb
   logic [WDB_ENTRIES-1:0] old_q;
   entry_t slot_entry_q[WDB_ENTRIES];
   logic free_found;
-  slot_t free_slot;
+  wdb_slot_t free_slot;
   logic [WDB_ENTRIES-1:0] free_offer_onehot;
   logic [WDB_ENTRIES-1:0] free_after_store;
   logic keep_found;
-  slot_t keep_slot;
+  wdb_slot_t keep_slot;
   logic [WDB_ENTRIES-1:0] unused_keep_onehot;
   logic next_found;
-  slot_t next_slot;
+  wdb_slot_t next_slot;
   logic [WDB_ENTRIES-1:0] unused_next_onehot;
   slot_ref_t slot_in;
   slot_ref_t slot_head;
@@ -101,11 +102,11 @@ module chx_axi_wdb
   logic [ShareWidth-1:0] share_q;
   logic pull_turn;
   logic read_valid;
-  slot_t read_slot;
+  wdb_slot_t read_slot;
 
   // Completions
   logic [DoneSources-1:0] done_valid;
-  slot_t [DoneSources-1:0] done_slot;
+  wdb_slot_t [DoneSources-1:0] done_slot;
 
   // Walk the bursts in AW order
   assign burst_in = '{entry: aw_entry_i, len: aw_len_i, discard: aw_discard_i};
@@ -147,7 +148,7 @@ module chx_axi_wdb
   // Offer a registered free slot to the next stored beat. Both successors are found from the
   // flops, so a store only picks between them; a slot freed now is offered a cycle later.
   for (genvar slot = 0; slot < WDB_ENTRIES; slot++) begin : gen_offer
-    assign free_offer_onehot[slot] = free_found && (free_slot == slot_t'(slot));
+    assign free_offer_onehot[slot] = free_found && (free_slot == wdb_slot_t'(slot));
   end
 
   assign free_after_store = free_q & ~free_offer_onehot;
@@ -198,7 +199,7 @@ module chx_axi_wdb
       .count_o     (unused_slot_count)
   );
 
-  assign slot_o = slot_head.slot;
+  assign slot_o = slot_t'(slot_head.slot);
   assign slot_full_o = slot_head.full;
 
   always_ff @(posedge clk_i) begin
@@ -236,7 +237,7 @@ module chx_axi_wdb
   end
 
   assign read_valid = pull_turn || (enable_i && bank_grant_valid);
-  assign read_slot = pull_turn ? pull_slot_i : bank_axi_wdb_slot_i[bank_grant_index];
+  assign read_slot = wdb_slot_t'(pull_turn ? pull_slot_i : bank_axi_wdb_slot_i[bank_grant_index]);
 
   assign word_in = '{strb: axi_w_i.strb, data: axi_w_i.data};
 
@@ -257,11 +258,11 @@ module chx_axi_wdb
   // Completions from both banks and from the pull
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_done
     assign done_valid[bank] = bank_axi_wr_done_valid_i[bank];
-    assign done_slot[bank] = bank_axi_wr_done_i[bank].slot;
+    assign done_slot[bank] = wdb_slot_t'(bank_axi_wr_done_i[bank].slot);
     assign done_error_o[bank] = bank_axi_wr_done_i[bank].error;
   end
   assign done_valid[BANKS] = pull_done_valid_i;
-  assign done_slot[BANKS] = pull_done_slot_i;
+  assign done_slot[BANKS] = wdb_slot_t'(pull_done_slot_i);
   assign done_error_o[BANKS] = pull_done_error_i;
 
   for (genvar source = 0; source < DoneSources; source++) begin : gen_done
@@ -310,7 +311,8 @@ module chx_axi_wdb
           unused_slot_count,
           unused_keep_onehot,
           unused_next_onehot,
-          axi_w_i.last
+          axi_w_i.last,
+          pull_done_slot_i
       };
 
 endmodule

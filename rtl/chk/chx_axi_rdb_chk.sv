@@ -3,7 +3,7 @@
 module chx_axi_rdb_chk
   import chx_pkg::*;
 #(
-    localparam int unsigned IndexWidth = RDB_IDX_W + 1
+    localparam int unsigned IndexWidth = RDB_IDX_W
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -16,6 +16,7 @@ module chx_axi_rdb_chk
     input logic       [RDB_ENTRIES-1:0] pending_q,
     input logic       [RDB_ENTRIES-1:0] old_q,
     input logic       [RDB_ENTRIES-1:0] head,
+    input logic       [RDB_ENTRIES-1:0] bank_q,
     input logic                         select_fire,
     input logic       [ IndexWidth-1:0] select_index,
     input logic                         load_valid_q,
@@ -32,15 +33,14 @@ module chx_axi_rdb_chk
   // Allocation takes a free slot
   a_alloc_free :
   assert property (alloc_valid_i |-> free_q[alloc_index]);
-  c_half_full :
-  cover property (free_valid_o != '1);
+  c_bank_over_half :
+  cover property ($countones(pending_q & ~bank_q) > RDB_ENTRIES / 2);
 
   // A bank fills only a slot that waits for it
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     a_fill_pending :
-    assert property (bank_axi_rdb_valid_i[bank] |-> pending_q[{
-      1'(bank), bank_axi_rdb_i[bank].slot
-    }]);
+    assert property (bank_axi_rdb_valid_i[bank] |-> pending_q[bank_axi_rdb_i[bank].slot] &&
+                     (bank_q[bank_axi_rdb_i[bank].slot] == 1'(bank)));
     c_fill_error :
     cover property (bank_axi_rdb_valid_i[bank] && bank_axi_rdb_i[bank].error);
   end
@@ -87,6 +87,7 @@ bind chx_axi_rdb chx_axi_rdb_chk u_chx_axi_rdb_chk (
     .pending_q           (pending_q),
     .old_q               (old_q),
     .head                (head),
+    .bank_q              (bank_q),
     .select_fire         (select_fire),
     .select_index        (select_index),
     .load_valid_q        (load_valid_q),

@@ -4,30 +4,31 @@ module chx_axi_wdb_chk
   import chx_pkg::*;
 #(
     parameter  int unsigned SHARE_WIDTH = 4,
-    localparam int unsigned DoneSources = BANKS + 1
+    localparam int unsigned DoneSources = BANKS + 1,
+    localparam int unsigned SlotWidth   = $clog2(WDB_ENTRIES)
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    aw_valid_i,
-    input logic                    burst_push_ready,
-    input logic                    w_store,
-    input logic                    w_fire,
-    input logic                    beat_last,
-    input logic                    free_found,
-    input slot_t                   free_slot,
-    input logic                    slot_push_ready,
-    input logic                    slot_pop_i,
-    input logic                    slot_valid_o,
-    input slot_t                   slot_o,
-    input logic  [WDB_ENTRIES-1:0] free_q,
-    input logic  [WDB_ENTRIES-1:0] pending_q,
-    input logic  [WDB_ENTRIES-1:0] old_q,
-    input logic  [DoneSources-1:0] done_valid,
-    input slot_t [DoneSources-1:0] done_slot,
-    input logic                    pull_request_i,
-    input logic                    pull_turn,
-    input logic                    bank_grant_valid,
-    input logic  [SHARE_WIDTH-1:0] share_q
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   aw_valid_i,
+    input logic                                   burst_push_ready,
+    input logic                                   w_store,
+    input logic                                   w_fire,
+    input logic                                   beat_last,
+    input logic                                   free_found,
+    input logic  [  SlotWidth-1:0]                free_slot,
+    input logic                                   slot_push_ready,
+    input logic                                   slot_pop_i,
+    input logic                                   slot_valid_o,
+    input slot_t                                  slot_o,
+    input logic  [WDB_ENTRIES-1:0]                free_q,
+    input logic  [WDB_ENTRIES-1:0]                pending_q,
+    input logic  [WDB_ENTRIES-1:0]                old_q,
+    input logic  [DoneSources-1:0]                done_valid,
+    input logic  [DoneSources-1:0][SlotWidth-1:0] done_slot,
+    input logic                                   pull_request_i,
+    input logic                                   pull_turn,
+    input logic                                   bank_grant_valid,
+    input logic  [SHARE_WIDTH-1:0]                share_q
 );
 
   default clocking @(posedge clk_i);
@@ -48,7 +49,8 @@ module chx_axi_wdb_chk
 
   // A write issues with a stored slot that is not yet outstanding
   a_issue_slot :
-  assert property (slot_pop_i |-> slot_valid_o && !pending_q[slot_o] && !free_q[slot_o]);
+  assert property (slot_pop_i |-> slot_valid_o && (slot_o < SLOT_W'(WDB_ENTRIES)) &&
+                   !pending_q[slot_o[SlotWidth-1:0]] && !free_q[slot_o[SlotWidth-1:0]]);
   c_issue_partial_burst :
   cover property (slot_pop_i && w_fire && !beat_last);
 

@@ -256,7 +256,7 @@ module chx_axi_port_tb;
 
   bank_read_t bank_reads[BANKS][$];
   bank_write_t bank_writes[BANKS][$];
-  bit read_slot_busy[BANKS][RDB_BANK_ENTRIES];
+  bit read_slot_busy[RDB_ENTRIES];
   bit write_slot_busy[WDB_ENTRIES];
   bit drain_old_reads[int];
   bit drain_old_writes[int];
@@ -443,8 +443,8 @@ module chx_axi_port_tb;
     for (int bank = 0; bank < BANKS; bank++) begin
       bank_reads[bank].delete();
       bank_writes[bank].delete();
-      for (int slot = 0; slot < RDB_BANK_ENTRIES; slot++) read_slot_busy[bank][slot] = 1'b0;
     end
+    for (int slot = 0; slot < RDB_ENTRIES; slot++) read_slot_busy[slot] = 1'b0;
     for (int slot = 0; slot < WDB_ENTRIES; slot++) write_slot_busy[slot] = 1'b0;
     pull_waiting.delete();
     pull_active.delete();
@@ -582,9 +582,8 @@ module chx_axi_port_tb;
     if (op.mode != expected_mode(op.line))
       fail($sformatf("read op mode %0d for line %h", op.mode, op.line));
     if (op.is_write) fail("read op marked as a write");
-    if (read_slot_busy[bank][op.slot])
-      fail($sformatf("read slot %0d of bank %0d reused", op.slot, bank));
-    read_slot_busy[bank][op.slot] = 1'b1;
+    if (read_slot_busy[op.slot]) fail($sformatf("read slot %0d reused", op.slot));
+    read_slot_busy[op.slot] = 1'b1;
     read_beats[beat].version = version_count++;
     entry.beat = beat;
     entry.slot = op.slot;
@@ -916,7 +915,7 @@ module chx_axi_port_tb;
         if (bank_rd_valid[bank] && bank_rd_ready[bank]) accept_read_op(bank);
         if (bank_wr_valid[bank] && bank_wr_ready[bank]) accept_write_op(bank);
         if (rdb_valid[bank]) begin
-          read_slot_busy[bank][rdb[bank].slot] = 1'b0;
+          read_slot_busy[rdb[bank].slot] = 1'b0;
         end
         if (wr_done_valid[bank]) write_slot_busy[wr_done[bank].slot] = 1'b0;
       end
