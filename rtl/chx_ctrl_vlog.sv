@@ -33,7 +33,7 @@ module chx_ctrl_vlog
   logic [VLOG_ENTRIES-1:0] push_position[INPUTS];
   logic [VLOG_ENTRIES-1:0] write_position_d;
   logic pop;
-  logic [32:0] overflow_sum;
+  logic [31:0] overflow_plus[2**InputCountW];
 
   function automatic logic [VLOG_ENTRIES-1:0] rotate(input logic [VLOG_ENTRIES-1:0] position,
                                                      input logic [InputCountW-1:0] steps);
@@ -99,16 +99,24 @@ module chx_ctrl_vlog
     end
   end
 
-  // Lost entries, saturating
-  assign overflow_sum = {1'b0, overflow_q} + 33'(lost);
-
+  // Count lost entries, saturating. The sum for every possible loss is formed from the register
+  // alone (below), so the loss count, which comes late, only selects one and stays off the
+  // carry chain.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_q <= '0;
     end else if (overflow_clear_i) begin
       overflow_q <= 32'(lost);
     end else if (lost != '0) begin
-      overflow_q <= overflow_sum[32] ? '1 : overflow_sum[31:0];
+      overflow_q <= overflow_plus[lost];
+    end
+  end
+
+  // Form the saturated sums
+  always_comb begin
+    for (int unsigned step = 0; step < 2 ** InputCountW; step++) begin
+      automatic logic [32:0] sum = {1'b0, overflow_q} + 33'(step);
+      overflow_plus[step] = sum[32] ? '1 : sum[31:0];
     end
   end
 
