@@ -55,7 +55,8 @@ Geometry
    * - Fill buffer
      - 16 lines, equal to the H2D data credits
    * - Read data buffer
-     - 128 lines, 64 a bank
+     - 128 slots shared by both banks, kept in two halves of 128 lines, one
+       written by each bank
    * - Write data buffer
      - 64 lines with byte strobes
 
@@ -148,6 +149,32 @@ before it meets logic.
 
 The figure holds for an idle port. Under load a read also waits for a bank
 slot and for a tracker entry.
+
+Accelerator port
+----------------
+
+Read data buffer
+~~~~~~~~~~~~~~~~
+
+Every read line operation takes a slot of the read data buffer when the port
+issues it to its bank, and keeps the slot until its beat has left on R. The
+128 slots form one pool that either bank can use, so a stream whose lines
+fall mostly in one bank can still use every slot. The slot number
+(``slot_t``, 7 bits) travels with the operation, and the bank returns the
+line with it in s5. Write data buffer slots use the same type and stay below
+64.
+
+The lines are kept in two halves, one for each bank, and each half has a
+word for every slot (``chx_ram_1r1w``, eight ``fakeregfile_128x64`` macros a
+half). A bank writes its line into its own half at the slot's address, so
+both banks can deliver a line in the same cycle. Each slot records the bank
+it was issued to. Both halves are read at the selected slot whenever any
+line is present, and the recorded bank picks the line in the next cycle, so
+neither the bank lookup nor the select result drives the read enables.
+
+A slot is eligible for R when its line is present and it heads its ID's
+list. One eligible slot a cycle is selected, round robin from above the
+last winner, and its slot is freed in the cycle after the select.
 
 Tag and state pipeline
 ----------------------
@@ -274,6 +301,17 @@ does not grant an operation to a row in the two cycles after it granted a
 possible merge on that row, so a row never sees a read and a write in one
 cycle, a snoop's read returns every older write, and a stream of partial
 writes to consecutive lines of a bank still merges at one line a cycle.
+
+The rule also holds back snoops that need no data. A possible merge is a
+partial write in write-back mode or the replay of one. A fill merges the
+waiting write into the line from the host and writes the line whole, so it
+does not close its row. A possible merge in the last share slot of a
+period closes its row for the first two slots of the next one, so snoops
+aimed at that row can be left 16 slots in 20. In
+``sys_snoop_latency_one_row`` every snoop is aimed at one row of bank 0 and
+the accelerator keeps that row busy with partial-write misses. The bank then
+grants about one possible merge in 20 cycles, and the slowest response
+measured at the ports is 38 cycles.
 
 Transaction tracker
 -------------------
