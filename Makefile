@@ -372,7 +372,7 @@ MUTANT_TABLE ?= dv/mutants/mutants.rst
 MUTANT_TIMEOUT ?= 300
 
 mutants:
-	SIMULATOR=$(SIMULATOR) dv/mutants/run.py --table $(MUTANT_TABLE) --only-enabled \
+	SIMULATOR=$(SIMULATOR) dv/mutants/run.py --table $(MUTANT_TABLE) \
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out $(BUILD)/mutants
 
 # Steps not yet in place
