@@ -16,6 +16,7 @@ rtl/chk/chx_host_if_h2d_chk.sv
 rtl/chk/chx_snoop_engine_chk.sv
 rtl/chk/chx_snoop_engine_dispatch_chk.sv
 rtl/chk/chx_tag_pipe_chk.sv
+rtl/chk/chx_tag_pipe_wdb_chk.sv
 rtl/chk/chx_tag_pipe_snoop_queue_chk.sv
 rtl/chk/chx_tracker_cam_chk.sv
 rtl/chk/chx_tracker_chk.sv

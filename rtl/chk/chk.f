@@ -13,6 +13,7 @@ rtl/chk/chx_axi_pull_chk.sv
 rtl/chk/chx_axi_bresp_chk.sv
 rtl/chk/chx_axi_port_chk.sv
 rtl/chk/chx_tag_pipe_chk.sv
+rtl/chk/chx_tag_pipe_wdb_chk.sv
 rtl/chk/chx_tag_pipe_snoop_queue_chk.sv
 rtl/chk/chx_data_array_chk.sv
 rtl/chk/chx_tracker_chk.sv
