@@ -189,5 +189,6 @@ module tb;
 
   `include "chx_tb_tests.svh"
   `include "chx_tb_tests_sys.svh"
+  `include "chx_tb_tests_mut.svh"
 
 endmodule

@@ -395,6 +395,7 @@ initial begin
     "axi_errors": test_axi_errors();
     "reset_mid_traffic": test_reset_mid_traffic();
 `include "chx_tb_tests_sys.svh"
+`include "chx_tb_tests_mut.svh"
 `include "chx_tb_tests_proto.svh"
     default: begin
       tb_error($sformatf("unknown test %s", test_name));
