@@ -46,23 +46,8 @@ def split(code):
     return "", code, ""
 
 
-# Operators in their order of preference, each giving the new expression
-def invert_condition(head, expression):
-    return f"!({expression})" if CONDITION.match(head) else expression
-
-
-def swap_logical(head, expression):
-    return re.sub(r"&&|\|\|", lambda m: {"&&": "||", "||": "&&"}[m.group()], expression, count=1)
-
-
-def swap_equality(head, expression):
-    return re.sub(r"(?<![=!<>])(==|!=)(?!=)", lambda m: {"==": "!=", "!=": "=="}[m.group()],
-                  expression, count=1)
-
-
-def swap_relational(head, expression):
-    pairs = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-    return re.sub(r"(?<![<>=-])(<=|>=|<|>)(?![<>=])", lambda m: pairs[m.group()], expression, count=1)
+def swap(pattern, pairs):
+    return lambda head, expression: re.sub(pattern, lambda m: pairs[m.group()], expression, count=1)
 
 
 def change_constant(head, expression):
@@ -90,12 +75,19 @@ def swap_ternary(head, expression):
             expression[question.end():colon.start()].strip())
 
 
-def drop_negation(head, expression):
-    return re.sub(r"!(?!=)", "", expression, count=1)
-
-
-OPERATORS = [invert_condition, swap_logical, swap_equality, swap_relational, change_constant,
-             drop_term, swap_ternary, drop_negation]
+# Operators in their order of preference, each giving the new expression
+OPERATORS = {
+    "invert_condition": lambda head, expression: (f"!({expression})" if CONDITION.match(head)
+                                                  else expression),
+    "swap_logical": swap(r"&&|\|\|", {"&&": "||", "||": "&&"}),
+    "swap_equality": swap(r"(?<![=!<>])(==|!=)(?!=)", {"==": "!=", "!=": "=="}),
+    "swap_relational": swap(r"(?<![<>=-])(<=|>=|<|>)(?![<>=])",
+                            {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}),
+    "change_constant": change_constant,
+    "drop_term": drop_term,
+    "swap_ternary": swap_ternary,
+    "drop_negation": swap(r"!(?!=)", {"!": ""}),
+}
 
 
 def candidates(units):
@@ -110,7 +102,7 @@ def candidates(units):
             if not code or SKIP.search(code):
                 continue
             head, expression, tail = split(code)
-            for operator in OPERATORS:
+            for name, operator in OPERATORS.items():
                 new = head + operator(head, expression) + tail
                 if new != code and new.count("(") == new.count(")"):
                     words = set(re.split(r"\W|_", head.lower()))
@@ -119,7 +111,7 @@ def candidates(units):
                                 not top_level(expression, {"?"})))
                     found.append({"unit": unit, "file": str(path.relative_to(ROOT)),
                                   "line": number, "kind": "control" if control else "data",
-                                  "operator": operator.__name__, "old": code, "new": new})
+                                  "operator": name, "old": code, "new": new})
                     break
     return found
 

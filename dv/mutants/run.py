@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
 import shutil
 import subprocess
@@ -46,6 +47,17 @@ def testbench_lines(text):
     return {line for line in text.splitlines() if line and not re.match(r"#|\S+:\d+:", line)}
 
 
+def prove(copy, row, proof):
+    """Run the row's proof on the original and the mutated file, side by side."""
+    source = copy / row["file"]
+    mutant = re.sub(r"^module (\w+)", r"module \1_mutant", source.read_text(), count=1, flags=re.M)
+    (proof.parent / (source.stem + "_mutant.sv")).write_text(mutant)
+    (proof.parent / source.name).write_text((ROOT / row["file"]).read_text())
+    result = subprocess.run(["sby", "-f", proof.name], cwd=proof.parent, capture_output=True,
+                            text=True, env={**os.environ, "TMPDIR": "/tmp"})
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
 def judge(row, out, baselines, timeout):
     copy = out / row["id"]
     copy_tree(copy)
@@ -62,6 +74,9 @@ def judge(row, out, baselines, timeout):
     if subprocess.run(["slang", "-q", *DESIGN], cwd=copy, capture_output=True).returncode:
         return "does not build", index + 1
     verdict, text = run_test(copy, row["test"], timeout)
+    proof = copy / "dv/mutants/proofs" / f"{row['id']}.sby"
+    if verdict == "pass" and row["reason"].startswith("Equivalent") and proof.is_file():
+        return ("equivalent" if prove(copy, row, proof) else "survived"), index + 1
     if verdict == "pass":
         return "survived", index + 1
     if verdict == "timeout":
@@ -116,12 +131,12 @@ def main():
             results[row["id"]] = "not judged"
             print(f"{row['id']} not judged: {row['test']} fails without the mutant or is not listed")
 
-    # Count, with proofs and waivers taken from the Reason column
+    # Count, with waivers taken from the Reason column
     counts = {}
     for row in selected:
         status = results[row["id"]]
-        if status == "survived" and row["reason"]:
-            status = "equivalent" if row["reason"].startswith("Equivalent") else "waived"
+        if status == "survived" and row["reason"] and not row["reason"].startswith("Equivalent"):
+            status = "waived"
         elif status.startswith("killed") and row["reason"]:
             print(f"{row['id']} is killed but has a reason in the table: take it off")
             status = "reason out of date"

@@ -178,9 +178,9 @@ task automatic test_mut_flush_snoop_storm();
   finish_test();
 endtask
 
-// Accelerator operations leave the eviction reserve free: with every grant
-// held back, no more than TRK_ENTRIES less the reserve and one eviction offer
-// a bank can be open
+// With every grant held back, at most TRK_ENTRIES less the eviction reserve
+// and one eviction offer a bank can be open, because accelerator operations
+// never take the reserve
 task automatic test_mut_tracker_reserve();
   int limit = TRK_ENTRIES - TRK_EVICT_RESERVE - BANKS;
   int open;
