@@ -90,12 +90,12 @@ OPERATORS = {
 }
 
 
-def candidates(units):
+def candidates():
     """One candidate per logic line of the units' RTL, with its fault and kind."""
     found = []
     for path in sorted((ROOT / "rtl").glob("chx_*.sv")):
         unit = mutant_table.unit_of(path)
-        if unit not in units:
+        if unit is None:
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             code = text.split("//")[0].strip()
@@ -131,18 +131,15 @@ def shuffled(keys, seed_file):
 def main():
     parser = argparse.ArgumentParser(description="Add one-line RTL faults to the mutant table.")
     parser.add_argument("--add", type=int, required=True, help="rows to add")
-    parser.add_argument("--table", default=str(HERE / "mutants.rst"))
-    parser.add_argument("--seed-file", default=str(HERE / "seed.txt"))
-    parser.add_argument("--units", default=",".join(mutant_table.UNITS))
     args = parser.parse_args()
 
-    table = Path(args.table)
+    table = HERE / "mutants.rst"
     rows = mutant_table.read_table(table) if table.exists() else []
     tests = mutant_table.read_tests(ROOT / "dv/tests/tests.list")
 
     # Leave out lines already in the table
     taken = {(row["file"], row["old"]) for row in rows}
-    pool = [c for c in candidates(args.units.split(",")) if (c["file"], c["old"]) not in taken]
+    pool = [c for c in candidates() if (c["file"], c["old"]) not in taken]
     by_key = {f"{c['file']}:{c['line']}": c for c in pool}
     print(f"draw: {len(pool)} candidate lines, {len(rows)} rows in {table}")
 
@@ -152,7 +149,7 @@ def main():
     want["data"] = args.add - want["control"]
 
     number = max((int(row["id"][1:]) for row in rows), default=0)
-    for key in shuffled(list(by_key), args.seed_file):
+    for key in shuffled(list(by_key), HERE / "seed.txt"):
         candidate = by_key[key]
         if want[candidate["kind"]] == 0:
             continue

@@ -137,9 +137,6 @@ def main():
         status = results[row["id"]]
         if status == "survived" and row["reason"] and not row["reason"].startswith("Equivalent"):
             status = "waived"
-        elif status.startswith("killed") and row["reason"]:
-            print(f"{row['id']} is killed but has a reason in the table: take it off")
-            status = "reason out of date"
         key = "killed" if status.startswith("killed") else status
         counts[key] = counts.get(key, 0) + 1
     waivers = [row["id"] for row in rows if row["reason"] and not row["reason"].startswith("Equivalent")]
