@@ -370,10 +370,11 @@ synth: | require-design
 # Mutants of the enabled units, each on a copy of the RTL
 MUTANT_TABLE ?= dv/mutants/mutants.rst
 MUTANT_TIMEOUT ?= 300
+MUTANT_FLAGS ?=
 
 mutants:
 	SIMULATOR=$(SIMULATOR) dv/mutants/run.py --table $(MUTANT_TABLE) \
-	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out $(BUILD)/mutants
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out $(BUILD)/mutants $(MUTANT_FLAGS)
 
 # Steps not yet in place
 
