@@ -155,9 +155,9 @@ def main():
             continue
         want[candidate["kind"]] -= 1
         number += 1
-        suite = mutant_table.UNITS[candidate["unit"]][1]
-        test = next((name for name, words in tests.items() if words[1].endswith("/" + suite)),
-                    "random_coherent")
+        prefix = mutant_table.UNITS[candidate["unit"]]
+        test = next((name for name, words in tests.items()
+                     if Path(words[1]).name.startswith(prefix)), "random_coherent")
         rows.append({**candidate, "id": f"m{number:02d}", "test": test, "status": "not yet run",
                      "reason": ""})
         print(f"draw: {rows[-1]['id']} {key} {candidate['kind']} {candidate['operator']} -> {test}")

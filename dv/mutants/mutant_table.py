@@ -8,17 +8,10 @@ COLUMNS = ["Id", "Unit", "File", "Line", "Kind", "Operator", "Old text", "New te
 KEYS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status", "reason"]
 LITERAL = {"old", "new"}
 
-# Unit name, RTL file prefix and unit testbench list
-UNITS = {
-    "axi": ("chx_axi_", "chx_axi_port_tb.f"),
-    "tag_pipe": ("chx_tag_pipe", "chx_tag_pipe_tb.f"),
-    "data_array": ("chx_data_array", "chx_data_array_tb.f"),
-    "tracker": ("chx_tracker", "chx_tracker_tb.f"),
-    "snoop_engine": ("chx_snoop_engine", "chx_snoop_engine_tb.f"),
-    "evict_engine": ("chx_evict_engine", "chx_evict_engine_tb.f"),
-    "host_if": ("chx_host_if", "chx_host_if_tb.f"),
-    "ctrl": ("chx_ctrl", "chx_ctrl_tb.f"),
-}
+# Unit names and their RTL file prefixes
+UNITS = {"axi": "chx_axi_", "tag_pipe": "chx_tag_pipe", "data_array": "chx_data_array",
+         "tracker": "chx_tracker", "snoop_engine": "chx_snoop_engine",
+         "evict_engine": "chx_evict_engine", "host_if": "chx_host_if", "ctrl": "chx_ctrl"}
 
 HEADER = """\
 Mutants
@@ -43,7 +36,7 @@ other reason waives a survivor.
 
 def unit_of(path):
     name = Path(path).name
-    return next((unit for unit, (prefix, _) in UNITS.items() if name.startswith(prefix)), None)
+    return next((unit for unit, prefix in UNITS.items() if name.startswith(prefix)), None)
 
 
 def read_table(path):

@@ -14,6 +14,6 @@ prep -top chx_evict_engine_miter
 ../../../rtl/common/chx_rr_arb.sv
 ../../../rtl/common/chx_ram_1r1w.sv
 ../../../rtl/chx_evict_engine_send.sv
-chx_evict_engine.sv
+../../../rtl/chx_evict_engine.sv
 chx_evict_engine_mutant.sv
 chx_evict_engine_miter.sv
