@@ -4,7 +4,9 @@ module chx_axi_bresp
   import chx_pkg::*;
 #(
     parameter  int unsigned DONE_SOURCES = BANKS + 1,
-    localparam int unsigned EntryWidth   = $clog2(AXI_WR_OUTSTANDING),
+    parameter  int unsigned ENTRIES      = AXI_WR_OUTSTANDING,
+    parameter  int unsigned IDS          = AXI_IDS,
+    localparam int unsigned EntryWidth   = $clog2(ENTRIES),
     localparam int unsigned CountWidth   = AXI_LEN_W + 1
 ) (
     input  logic                                       clk_i,
@@ -25,7 +27,7 @@ module chx_axi_bresp
     output axi_b_t                                     axi_b_o
 );
 
-  localparam int unsigned Entries = AXI_WR_OUTSTANDING;
+  localparam int unsigned Entries = ENTRIES;
   localparam int unsigned StepWidth = $clog2(DONE_SOURCES + 1);
 
   typedef logic [EntryWidth-1:0] entry_t;
@@ -118,12 +120,12 @@ module chx_axi_bresp
   // Keep each ID's bursts in AW order
   chx_axi_order_list #(
       .ENTRIES(Entries),
-      .IDS    (AXI_IDS)
+      .IDS    (IDS)
   ) u_order (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .append_valid_i(alloc_valid_i),
-      .append_id_i   (alloc_id_i),
+      .append_id_i   (alloc_id_i[$clog2(IDS)-1:0]),
       .append_entry_i(free_entry_o),
       .pop_valid_i   (select_fire),
       .pop_entry_i   (select_entry),

@@ -23,3 +23,6 @@ rtl/chk/chx_tracker_entry_chk.sv
 rtl/chk/chx_tracker_issue_chk.sv
 rtl/chk/chx_tracker_tokens_chk.sv
 rtl/chk/chx_tracker_vio_chk.sv
+rtl/chk/chx_axi_order_list_inv_chk.sv
+rtl/chk/chx_axi_bresp_inv_chk.sv
+rtl/chk/chx_axi_port_inv_chk.sv

@@ -17,4 +17,7 @@ rtl/chk/chx_axi_wdb_chk.sv
 rtl/chk/chx_axi_pull_chk.sv
 rtl/chk/chx_axi_bresp_chk.sv
 rtl/chk/chx_axi_port_chk.sv
+rtl/chk/chx_axi_order_list_inv_chk.sv
+rtl/chk/chx_axi_bresp_inv_chk.sv
+rtl/chk/chx_axi_port_inv_chk.sv
 dv/unit/axi/chx_axi_port_tb.sv
