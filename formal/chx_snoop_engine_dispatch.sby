@@ -1,19 +1,19 @@
 [tasks]
-prove
-cover
+prove_entries4 prove entries4
+cover_entries4 cover entries4
 
 [options]
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 8
+cover: depth 10
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --top chx_snoop_engine_dispatch_props chx_pkg.sv chx_fifo.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_dispatch_props.sv
+entries4: read_slang --top chx_snoop_engine_dispatch_props -G ENTRIES=4 chx_pkg.sv chx_fifo.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_dispatch_props.sv
 prep -top chx_snoop_engine_dispatch_props
 
 [files]

@@ -2,12 +2,14 @@
 
 module chx_snoop_engine_dispatch_props
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = 4
+) (
     input logic                       clk_i,
     input logic                       rst_ni,
     input logic                       accept_valid_i,
     input snp_op_t                    accept_op_i,
-    input snp_op_t  [SNP_ENTRIES-1:0] entry_op_i,
+    input snp_op_t  [ENTRIES-1:0] entry_op_i,
     input logic                       bank_snp_ready_i,
     input snp_idx_t                   first_idx,
     input snp_idx_t                   second_idx
@@ -17,7 +19,9 @@ module chx_snoop_engine_dispatch_props
   snp_op_t snp_bank_op;
   logic    dispatch;
 
-  chx_snoop_engine_dispatch dut (
+  chx_snoop_engine_dispatch #(
+      .ENTRIES(ENTRIES)
+  ) dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .accept_valid_i  (accept_valid_i),
@@ -44,24 +48,24 @@ module chx_snoop_engine_dispatch_props
   end
 
   // Track the snoops held by the queue
-  logic [SNP_ENTRIES-1:0] pending_q;
+  logic [ENTRIES-1:0] pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
     end else begin
-      pending_q <= (pending_q & ~(SNP_ENTRIES'(dispatch) << snp_bank_op.idx)) |
-          (SNP_ENTRIES'(accept_valid_i) << accept_op_i.idx);
+      pending_q <= (pending_q & ~(ENTRIES'(dispatch) << snp_bank_op.idx)) |
+          (ENTRIES'(accept_valid_i) << accept_op_i.idx);
     end
   end
 
   // Entry table and engine contract
   always_comb begin
-    for (int unsigned entry = 0; entry < SNP_ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       assume (entry_op_i[entry].idx == snp_idx_t'(entry));
     end
     if (rst_ni && accept_valid_i) begin
-      assume (!pending_q[accept_op_i.idx]);
+      assume (!pending_q[accept_op_i.idx] && int'(accept_op_i.idx) < ENTRIES);
     end
   end
 
@@ -76,6 +80,7 @@ module chx_snoop_engine_dispatch_props
   end
 
   always_comb begin
+    assume (int'(first_idx) < ENTRIES && int'(second_idx) < ENTRIES);
     if (!start_q) begin
       assume (first_idx == first_idx_q && second_idx == second_idx_q);
     end
@@ -105,14 +110,17 @@ module chx_snoop_engine_dispatch_props
   end
 
   // Queue invariants, so the proof closes by induction
-  localparam int unsigned CountWidth = $clog2(SNP_ENTRIES + 1);
+  localparam int unsigned CountWidth = $clog2(ENTRIES + 1);
+  localparam int unsigned PointerWidth = $clog2(ENTRIES);
+
+  typedef logic [PointerWidth-1:0] pointer_t;
 
   logic     [CountWidth-1:0] queue_count;
-  snp_idx_t                  queue_read;
-  snp_idx_t                  queue_write;
-  snp_idx_t                  slot_age             [SNP_ENTRIES];
-  logic                      slot_used            [SNP_ENTRIES];
-  snp_idx_t                  slot_idx             [SNP_ENTRIES];
+  pointer_t                  queue_read;
+  pointer_t                  queue_write;
+  pointer_t                  slot_age             [ENTRIES];
+  logic                      slot_used            [ENTRIES];
+  snp_idx_t                  slot_idx             [ENTRIES];
   logic                      first_ahead_in_queue;
 
   assign queue_count = dut.u_queue.count_q;
@@ -121,8 +129,8 @@ module chx_snoop_engine_dispatch_props
 
   // Age of each physical slot, oldest first
   always_comb begin
-    for (int unsigned slot = 0; slot < SNP_ENTRIES; slot++) begin
-      slot_age[slot]  = snp_idx_t'(snp_idx_t'(slot) - queue_read);
+    for (int unsigned slot = 0; slot < ENTRIES; slot++) begin
+      slot_age[slot]  = pointer_t'(pointer_t'(slot) - queue_read);
       slot_used[slot] = int'(slot_age[slot]) < int'(queue_count);
       slot_idx[slot]  = dut.u_queue.storage_q[slot];
     end
@@ -130,8 +138,8 @@ module chx_snoop_engine_dispatch_props
 
   always_comb begin
     first_ahead_in_queue = 1'b0;
-    for (int unsigned slot = 0; slot < SNP_ENTRIES; slot++) begin
-      for (int unsigned other = 0; other < SNP_ENTRIES; other++) begin
+    for (int unsigned slot = 0; slot < ENTRIES; slot++) begin
+      for (int unsigned other = 0; other < ENTRIES; other++) begin
         if (slot_used[slot] && slot_used[other] && slot_idx[slot] == first_idx &&
             slot_idx[other] == second_idx && slot_age[slot] < slot_age[other]) begin
           first_ahead_in_queue = 1'b1;
@@ -142,14 +150,16 @@ module chx_snoop_engine_dispatch_props
 
   always_comb begin
     if (rst_ni) begin
-      assert (int'(queue_count) <= SNP_ENTRIES);
-      assert (queue_write == snp_idx_t'(queue_read + snp_idx_t'(queue_count)));
+      assert (int'(queue_count) <= ENTRIES);
+      assert (queue_write == pointer_t'(queue_read + pointer_t'(queue_count)));
       assert ($countones(pending_q) == int'(queue_count) + int'(snp_bank_valid));
-      for (int unsigned slot = 0; slot < SNP_ENTRIES; slot++) begin
+      assert (!snp_bank_valid || int'(snp_bank_op.idx) < ENTRIES);
+      for (int unsigned slot = 0; slot < ENTRIES; slot++) begin
         if (slot_used[slot]) begin
+          assert (int'(slot_idx[slot]) < ENTRIES);
           assert (pending_q[slot_idx[slot]]);
           assert (!snp_bank_valid || slot_idx[slot] != snp_bank_op.idx);
-          for (int unsigned other = slot + 1; other < SNP_ENTRIES; other++) begin
+          for (int unsigned other = slot + 1; other < ENTRIES; other++) begin
             if (slot_used[other]) begin
               assert (slot_idx[slot] != slot_idx[other]);
             end

@@ -2,18 +2,20 @@
 
 module chx_snoop_engine_dispatch
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = SNP_ENTRIES
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      accept_valid_i,
     input  snp_op_t                   accept_op_i,
-    input  snp_op_t [SNP_ENTRIES-1:0] entry_op_i,
+    input  snp_op_t [    ENTRIES-1:0] entry_op_i,
     output logic                      snp_bank_valid_o,
     output snp_op_t                   snp_bank_op_o,
     input  logic                      bank_snp_ready_i
 );
 
-  localparam int unsigned CountWidth = $clog2(SNP_ENTRIES + 1);
+  localparam int unsigned CountWidth = $clog2(ENTRIES + 1);
 
   logic                      head_valid_q;
   snp_op_t                   head_op_q;
@@ -43,7 +45,7 @@ module chx_snoop_engine_dispatch
 
   chx_fifo #(
       .WIDTH(SNP_IDX_W),
-      .DEPTH(SNP_ENTRIES)
+      .DEPTH(ENTRIES)
   ) u_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
