@@ -2,7 +2,9 @@
 
 module chx_tag_pipe_state
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned SET_COUNT = BANK_SETS
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    read_valid_i,
@@ -15,8 +17,8 @@ module chx_tag_pipe_state
     input  logic       [PLRU_W-1:0] write_plru_i
 );
 
-  way_state_e [  WAYS-1:0] state_q       [BANK_SETS];
-  logic       [PLRU_W-1:0] plru_q        [BANK_SETS];
+  way_state_e [  WAYS-1:0] state_q       [SET_COUNT];
+  logic       [PLRU_W-1:0] plru_q        [SET_COUNT];
 
   // Resolve write, held for a cycle before it reaches the array
   logic                    write_valid_q;
@@ -50,7 +52,7 @@ module chx_tag_pipe_state
   // State array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned set = 0; set < BANK_SETS; set++) begin
+      for (int unsigned set = 0; set < SET_COUNT; set++) begin
         state_q[set] <= {WAYS{WAY_I}};
         plru_q[set]  <= '0;
       end

@@ -12,6 +12,7 @@ rtl/chx_tag_pipe.sv
 rtl/chx_data_array.sv
 -f rtl/common/chk/common_chk.f
 rtl/chk/chx_tag_pipe_chk.sv
+rtl/chk/chx_tag_pipe_inv_chk.sv
 rtl/chk/chx_tag_pipe_snoop_queue_chk.sv
 rtl/chk/chx_data_array_chk.sv
 dv/unit/tag_pipe/chx_tag_pipe_tb.sv
