@@ -25,10 +25,10 @@ module chx_axi_bresp_props
     input logic    [ EntryWidth-1:0]                 watched_entry
 );
 
-  logic                  free_valid;
-  logic [EntryWidth-1:0] free_entry;
-  logic                  axi_b_valid;
-  axi_b_t                axi_b;
+  logic                    free_valid;
+  logic   [EntryWidth-1:0] free_entry;
+  logic                    axi_b_valid;
+  axi_b_t                  axi_b;
 
   chx_axi_bresp #(
       .DONE_SOURCES(DoneSources),
@@ -67,17 +67,17 @@ module chx_axi_bresp_props
   end
 
   // Bursts held by the table
-  logic    [ENTRIES-1:0] live_q;
-  logic    [ENTRIES-1:0] w_done_q;
-  logic    [ENTRIES-1:0] error_q;
-  logic    [        1:0] lines_q    [ENTRIES];
-  axi_id_t               id_q       [ENTRIES];
-  logic    [ENTRIES-1:0] older_q    [ENTRIES];
-  logic    [        2:0] lines_done [ENTRIES];
-  logic    [ENTRIES-1:0] error_done;
-  logic    [ENTRIES-1:0] complete;
-  logic    [ENTRIES-1:0] oldest;
-  logic                  select_fire;
+  logic    [   ENTRIES-1:0] live_q;
+  logic    [   ENTRIES-1:0] w_done_q;
+  logic    [   ENTRIES-1:0] error_q;
+  logic    [           1:0] lines_q      [ENTRIES];
+  axi_id_t                  id_q         [ENTRIES];
+  logic    [   ENTRIES-1:0] older_q      [ENTRIES];
+  logic    [           2:0] lines_done   [ENTRIES];
+  logic    [   ENTRIES-1:0] error_done;
+  logic    [   ENTRIES-1:0] complete;
+  logic    [   ENTRIES-1:0] oldest;
+  logic                     select_fire;
   logic    [EntryWidth-1:0] select_entry;
 
   assign select_fire  = dut.select_fire;

@@ -46,8 +46,8 @@ module chx_axi_order_list_props #(
 
   // Entries on a list, their IDs and their append order
   logic [ENTRIES-1:0] live_q;
-  logic [IdWidth-1:0] id_q    [ENTRIES];
-  logic [ENTRIES-1:0] older_q [ENTRIES];
+  logic [IdWidth-1:0] id_q   [ENTRIES];
+  logic [ENTRIES-1:0] older_q[ENTRIES];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

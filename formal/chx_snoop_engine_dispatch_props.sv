@@ -5,14 +5,14 @@ module chx_snoop_engine_dispatch_props
 #(
     parameter int unsigned ENTRIES = 4
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       accept_valid_i,
-    input snp_op_t                    accept_op_i,
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   accept_valid_i,
+    input snp_op_t                accept_op_i,
     input snp_op_t  [ENTRIES-1:0] entry_op_i,
-    input logic                       bank_snp_ready_i,
-    input snp_idx_t                   first_idx,
-    input snp_idx_t                   second_idx
+    input logic                   bank_snp_ready_i,
+    input snp_idx_t               first_idx,
+    input snp_idx_t               second_idx
 );
 
   logic    snp_bank_valid;

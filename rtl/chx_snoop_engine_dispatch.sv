@@ -5,14 +5,14 @@ module chx_snoop_engine_dispatch
 #(
     parameter int unsigned ENTRIES = SNP_ENTRIES
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      accept_valid_i,
-    input  snp_op_t                   accept_op_i,
-    input  snp_op_t [    ENTRIES-1:0] entry_op_i,
-    output logic                      snp_bank_valid_o,
-    output snp_op_t                   snp_bank_op_o,
-    input  logic                      bank_snp_ready_i
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  accept_valid_i,
+    input  snp_op_t               accept_op_i,
+    input  snp_op_t [ENTRIES-1:0] entry_op_i,
+    output logic                  snp_bank_valid_o,
+    output snp_op_t               snp_bank_op_o,
+    input  logic                  bank_snp_ready_i
 );
 
   localparam int unsigned CountWidth = $clog2(ENTRIES + 1);

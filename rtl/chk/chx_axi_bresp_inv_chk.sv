@@ -38,15 +38,15 @@ module chx_axi_bresp_inv_chk
   logic      [   ENTRIES-1:0] live_q;
   logic      [   ENTRIES-1:0] w_done_q;
   logic      [   ENTRIES-1:0] error_q;
-  logic      [CountWidth-1:0] lines_q      [ENTRIES];
-  axi_id_t                    id_q         [ENTRIES];
-  sequence_t                  number_q     [ENTRIES];
-  sequence_t                  appended_q   [    IDS];
-  sequence_t                  answered_q   [    IDS];
-  logic      [ WaitWidth-1:0] wait_q       [ENTRIES];
+  logic      [CountWidth-1:0] lines_q     [ENTRIES];
+  axi_id_t                    id_q        [ENTRIES];
+  sequence_t                  number_q    [ENTRIES];
+  sequence_t                  appended_q  [    IDS];
+  sequence_t                  answered_q  [    IDS];
+  logic      [ WaitWidth-1:0] wait_q      [ENTRIES];
   logic      [   ENTRIES-1:0] complete;
   logic      [   ENTRIES-1:0] oldest;
-  logic      [CountWidth-1:0] lines_done   [ENTRIES];
+  logic      [CountWidth-1:0] lines_done  [ENTRIES];
   logic      [   ENTRIES-1:0] error_done;
   logic                       b_owed_q;
   axi_id_t                    b_id_q;
@@ -68,8 +68,7 @@ module chx_axi_bresp_inv_chk
         end
       end
       complete[entry] = live_q[entry] && w_done_q[entry] && lines_q[entry] == '0;
-      oldest[entry] = live_q[entry] &&
-          (number_q[entry] == answered_q[IdWidth'(id_q[entry])]);
+      oldest[entry]   = live_q[entry] && (number_q[entry] == answered_q[IdWidth'(id_q[entry])]);
     end
   end
 
@@ -103,15 +102,15 @@ module chx_axi_bresp_inv_chk
         w_done_q[w_done_entry_i] <= 1'b1;
       end
       if (select_fire) begin
-        live_q[select_entry] <= 1'b0;
+        live_q[select_entry]  <= 1'b0;
         answered_q[select_id] <= answered_q[select_id] + 1'b1;
       end
       if (alloc_valid_i) begin
-        live_q[free_entry_o]   <= 1'b1;
+        live_q[free_entry_o] <= 1'b1;
         w_done_q[free_entry_o] <= 1'b0;
-        error_q[free_entry_o]  <= alloc_error_i;
-        lines_q[free_entry_o]  <= alloc_count_i;
-        wait_q[free_entry_o]   <= '0;
+        error_q[free_entry_o] <= alloc_error_i;
+        lines_q[free_entry_o] <= alloc_count_i;
+        wait_q[free_entry_o] <= '0;
         appended_q[IdWidth'(alloc_id_i)] <= appended_q[IdWidth'(alloc_id_i)] + 1'b1;
       end
       if (select_fire) begin

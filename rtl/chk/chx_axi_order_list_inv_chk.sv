@@ -20,10 +20,10 @@ module chx_axi_order_list_inv_chk #(
 
   // Number every append within its ID, and count the pops of each ID
   logic      [ENTRIES-1:0] live_q;
-  logic      [IdWidth-1:0] id_q         [ENTRIES];
-  sequence_t               number_q     [ENTRIES];
-  sequence_t               appended_q   [    IDS];
-  sequence_t               popped_q     [    IDS];
+  logic      [IdWidth-1:0] id_q      [ENTRIES];
+  sequence_t               number_q  [ENTRIES];
+  sequence_t               appended_q[    IDS];
+  sequence_t               popped_q  [    IDS];
   logic      [ENTRIES-1:0] oldest;
   logic      [IdWidth-1:0] pop_id;
 
@@ -42,7 +42,7 @@ module chx_axi_order_list_inv_chk #(
         popped_q[pop_id] <= popped_q[pop_id] + 1'b1;
       end
       if (append_valid_i) begin
-        live_q[append_entry_i] <= 1'b1;
+        live_q[append_entry_i]  <= 1'b1;
         appended_q[append_id_i] <= appended_q[append_id_i] + 1'b1;
       end
     end

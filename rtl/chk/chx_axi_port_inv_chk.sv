@@ -25,18 +25,18 @@ module chx_axi_port_inv_chk
 
   typedef logic [ReadWidth-1:0] position_t;
 
-  logic                                ar_fire;
-  logic                                r_fire;
-  logic                                aw_fire;
-  logic                                b_fire;
-  logic           [AXI_LEN_W-1:0]      read_len_q    [AXI_IDS][AXI_RD_OUTSTANDING];
-  position_t                           read_head_q   [AXI_IDS];
-  position_t                           read_tail_q   [AXI_IDS];
-  logic           [CountWidth-1:0]     reads_q       [AXI_IDS];
-  logic           [AXI_LEN_W-1:0]      beat_q        [AXI_IDS];
-  logic           [WriteCountWidth-1:0] writes_q      [AXI_IDS];
-  logic           [AXI_LEN_W-1:0]      r_burst_len;
-  logic           [AXI_LEN_W-1:0]      r_beat;
+  logic                            ar_fire;
+  logic                            r_fire;
+  logic                            aw_fire;
+  logic                            b_fire;
+  logic      [      AXI_LEN_W-1:0] read_len_q  [AXI_IDS] [AXI_RD_OUTSTANDING];
+  position_t                       read_head_q [AXI_IDS];
+  position_t                       read_tail_q [AXI_IDS];
+  logic      [     CountWidth-1:0] reads_q     [AXI_IDS];
+  logic      [      AXI_LEN_W-1:0] beat_q      [AXI_IDS];
+  logic      [WriteCountWidth-1:0] writes_q    [AXI_IDS];
+  logic      [      AXI_LEN_W-1:0] r_burst_len;
+  logic      [      AXI_LEN_W-1:0] r_beat;
 
   assign ar_fire = axi_ar_valid_i && axi_ar_ready_o;
   assign r_fire = axi_r_valid_o && axi_r_ready_i;
