@@ -2,7 +2,9 @@
 
 module chx_snoop_engine
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = SNP_ENTRIES
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     hif_snp_req_valid_i,
@@ -31,29 +33,29 @@ module chx_snoop_engine
   localparam int unsigned LatencyWidth = SNP_AGE_W;
   localparam logic [LatencyWidth-1:0] LatencyMax = '1;
   localparam int unsigned PortCycles = 2;
-  localparam int unsigned CreditCountWidth = $clog2(SNP_ENTRIES + 1);
+  localparam int unsigned CreditCountWidth = $clog2(ENTRIES + 1);
   localparam logic [1:0] OpcodeUnknown = 2'd3;
 
   // Entry table
-  logic            [     SNP_ENTRIES-1:0]                   entry_valid_q;
-  logic            [     SNP_ENTRIES-1:0]                   entry_answered_q;
-  logic            [     SNP_ENTRIES-1:0]                   entry_data_wait_q;
-  logic            [     SNP_ENTRIES-1:0]                   entry_data_sent_q;
-  logic            [     SNP_ENTRIES-1:0][LatencyWidth-1:0] entry_age_q;
-  line_addr_t      [     SNP_ENTRIES-1:0]                   entry_line_q;
-  htx_t            [     SNP_ENTRIES-1:0]                   entry_htx_q;
-  uqid_t           [     SNP_ENTRIES-1:0]                   entry_uqid_q;
-  snp_opcode_e     [     SNP_ENTRIES-1:0]                   entry_opcode_q;
-  snp_op_t         [     SNP_ENTRIES-1:0]                   entry_op;
-  logic            [     SNP_ENTRIES-1:0]                   entry_open;
+  logic            [         ENTRIES-1:0]                   entry_valid_q;
+  logic            [         ENTRIES-1:0]                   entry_answered_q;
+  logic            [         ENTRIES-1:0]                   entry_data_wait_q;
+  logic            [         ENTRIES-1:0]                   entry_data_sent_q;
+  logic            [         ENTRIES-1:0][LatencyWidth-1:0] entry_age_q;
+  line_addr_t      [         ENTRIES-1:0]                   entry_line_q;
+  htx_t            [         ENTRIES-1:0]                   entry_htx_q;
+  uqid_t           [         ENTRIES-1:0]                   entry_uqid_q;
+  snp_opcode_e     [         ENTRIES-1:0]                   entry_opcode_q;
+  snp_op_t         [         ENTRIES-1:0]                   entry_op;
+  logic            [         ENTRIES-1:0]                   entry_open;
 
   // Acceptance
   logic                                                     free_found;
   snp_idx_t                                                 free_idx;
-  logic            [     SNP_ENTRIES-1:0]                   free_onehot;
+  logic            [         ENTRIES-1:0]                   free_onehot;
   logic                                                     accept_allow;
   logic                                                     accept;
-  logic            [     SNP_ENTRIES-1:0]                   accept_onehot;
+  logic            [         ENTRIES-1:0]                   accept_onehot;
   snp_opcode_e                                              accept_opcode;
   snp_op_t                                                  accept_op;
   logic            [           BANKS-1:0]                   accept_bank;
@@ -61,16 +63,16 @@ module chx_snoop_engine
   logic            [    LatencyWidth-1:0]                   accept_age;
 
   // Results, responses and data
-  logic            [     SNP_ENTRIES-1:0]                   result_data_onehot;
+  logic            [         ENTRIES-1:0]                   result_data_onehot;
   snp_idx_t        [           BANKS-1:0]                   result_idx;
   d2h_rsp_opcode_e [           BANKS-1:0]                   result_opcode;
   logic                                                     rsp_valid;
   snp_idx_t                                                 rsp_idx;
   d2h_rsp_opcode_e                                          rsp_opcode;
   logic                                                     rsp_fire;
-  logic            [     SNP_ENTRIES-1:0]                   rsp_onehot;
-  logic            [     SNP_ENTRIES-1:0]                   data_sent_onehot;
-  logic            [     SNP_ENTRIES-1:0]                   entry_retire;
+  logic            [         ENTRIES-1:0]                   rsp_onehot;
+  logic            [         ENTRIES-1:0]                   data_sent_onehot;
+  logic            [         ENTRIES-1:0]                   entry_retire;
 
   // Credits of freed entries
   logic                                                     rsp_retire;
@@ -87,7 +89,7 @@ module chx_snoop_engine
 
   // Pick a free entry
   chx_find_first #(
-      .N(SNP_ENTRIES)
+      .N(ENTRIES)
   ) u_free_first (
       .in_i    (~entry_valid_q),
       .found_o (free_found),
@@ -140,7 +142,7 @@ module chx_snoop_engine
   end
 
   // An entry retires once its response has left and any data has been sent, in either order
-  for (genvar entry = 0; entry < SNP_ENTRIES; entry++) begin : g_entry
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     logic answered;
     logic data_wait;
     logic data_sent;
@@ -223,7 +225,9 @@ module chx_snoop_engine
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_dispatch
     assign accept_bank[bank] = accept && (line_bank(hif_snp_req_i.line) == 1'(bank));
 
-    chx_snoop_engine_dispatch u_dispatch (
+    chx_snoop_engine_dispatch #(
+        .ENTRIES(ENTRIES)
+    ) u_dispatch (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .accept_valid_i  (accept_bank[bank]),
@@ -236,7 +240,9 @@ module chx_snoop_engine
   end
 
   // Responses
-  chx_snoop_engine_rsp u_rsp (
+  chx_snoop_engine_rsp #(
+      .ENTRIES(ENTRIES)
+  ) u_rsp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .result_valid_i (bank_snp_result_valid_i),
@@ -253,7 +259,9 @@ module chx_snoop_engine
   assign snp_hif_rsp_o.uqid   = entry_uqid_q[rsp_idx];
 
   // Snoop rules
-  chx_snoop_engine_rules u_rules (
+  chx_snoop_engine_rules #(
+      .ENTRIES(ENTRIES)
+  ) u_rules (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .accept_valid_i       (accept),

@@ -2,7 +2,9 @@
 
 module chx_snoop_engine_rsp
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = SNP_ENTRIES
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic            [BANKS-1:0] result_valid_i,
@@ -14,7 +16,7 @@ module chx_snoop_engine_rsp
     input  logic                        rsp_ready_i
 );
 
-  localparam int unsigned CountWidth = $clog2(SNP_ENTRIES + 1);
+  localparam int unsigned CountWidth = $clog2(ENTRIES + 1);
   localparam int unsigned BankIdxWidth = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   typedef struct packed {
@@ -59,7 +61,7 @@ module chx_snoop_engine_rsp
 
     chx_fifo #(
         .WIDTH(ItemWidth),
-        .DEPTH(SNP_ENTRIES)
+        .DEPTH(ENTRIES)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

@@ -2,19 +2,21 @@
 
 module chx_snoop_engine_rules
   import chx_pkg::*;
-(
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         accept_valid_i,
-    input  h2d_req_t                     accept_req_i,
-    input  logic       [SNP_ENTRIES-1:0] entry_open_i,
-    input  line_addr_t [SNP_ENTRIES-1:0] entry_line_i,
-    input  htx_t       [SNP_ENTRIES-1:0] entry_htx_i,
-    input  uqid_t      [SNP_ENTRIES-1:0] entry_uqid_i,
-    input  logic                         trk_snp_grant_valid_i,
-    input  line_addr_t                   trk_snp_grant_line_i,
-    output logic                         accept_allow_o,
-    output violation_t                   snp_ctl_vio_o
+#(
+    parameter int unsigned ENTRIES = SNP_ENTRIES
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     accept_valid_i,
+    input  h2d_req_t                 accept_req_i,
+    input  logic       [ENTRIES-1:0] entry_open_i,
+    input  line_addr_t [ENTRIES-1:0] entry_line_i,
+    input  htx_t       [ENTRIES-1:0] entry_htx_i,
+    input  uqid_t      [ENTRIES-1:0] entry_uqid_i,
+    input  logic                     trk_snp_grant_valid_i,
+    input  line_addr_t               trk_snp_grant_line_i,
+    output logic                     accept_allow_o,
+    output violation_t               snp_ctl_vio_o
 );
 
   localparam int unsigned EventDepth = 4;
@@ -34,16 +36,16 @@ module chx_snoop_engine_rules
 
   logic                              check_valid_q;
   h2d_req_t                          check_req_q;
-  logic        [    SNP_ENTRIES-1:0] check_open_q;
+  logic        [        ENTRIES-1:0] check_open_q;
   logic                              grant_valid_q;
   line_addr_t                        grant_line_q;
-  logic        [    SNP_ENTRIES-1:0] grant_open_q;
-  logic        [    SNP_ENTRIES-1:0] conflict_match;
-  logic        [    SNP_ENTRIES-1:0] grant_match;
+  logic        [        ENTRIES-1:0] grant_open_q;
+  logic        [        ENTRIES-1:0] conflict_match;
+  logic        [        ENTRIES-1:0] grant_match;
   logic                              grant_snooped;
   snp_idx_t                          grant_first_idx;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [    SNP_ENTRIES-1:0] grant_first_onehot;
+  logic        [        ENTRIES-1:0] grant_first_onehot;
   logic                              event_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   rule_event_t                       event_push_data;
@@ -81,14 +83,14 @@ module chx_snoop_engine_rules
   end
 
   // Compare against the captured unanswered snoops
-  for (genvar entry = 0; entry < SNP_ENTRIES; entry++) begin : g_compare
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_compare
     assign conflict_match[entry] = check_open_q[entry] &&
         (entry_line_i[entry] == check_req_q.line) && (entry_htx_i[entry] != check_req_q.htx);
     assign grant_match[entry] = grant_open_q[entry] && (entry_line_i[entry] == grant_line_q);
   end
 
   chx_find_first #(
-      .N(SNP_ENTRIES)
+      .N(ENTRIES)
   ) u_grant_first (
       .in_i    (grant_match),
       .found_o (grant_snooped),
