@@ -10,6 +10,7 @@ rtl/chx_tracker_vio.sv
 rtl/chx_tracker_drain.sv
 rtl/chx_tracker.sv
 rtl/chk/chx_tracker_chk.sv
+rtl/chk/chx_tracker_inv_chk.sv
 rtl/chk/chx_tracker_tokens_chk.sv
 rtl/chk/chx_tracker_cam_chk.sv
 rtl/chk/chx_tracker_issue_chk.sv
