@@ -326,42 +326,10 @@ SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 
-define formal_one
-set -uo pipefail
-unit=$$1 task=$$2
-start=$$SECONDS
-(cd formal && timeout --kill-after=10 "$$FORMAL_TIMEOUT" "$$SBY" -f -d "$$FORMAL_DIR/$$unit-$$task" \
-  "$$unit.sby" "$$task") >"$$FORMAL_DIR/$$unit-$$task.log" 2>&1
-status=$$?
-if [[ $$status -eq 0 ]] && grep -q 'DONE (PASS' "$$FORMAL_DIR/$$unit-$$task.log"; then
-  echo "PASS $$unit $$task ($$((SECONDS - start))s)"
-elif [[ $$status -eq 124 || $$status -eq 137 ]]; then
-  echo "FAIL $$unit $$task (timeout after $$((SECONDS - start))s)"
-else
-  echo "FAIL $$unit $$task ($$((SECONDS - start))s, $$FORMAL_DIR/$$unit-$$task.log)"
-  grep -m 3 -E 'failed assertion|unreached cover|ERROR' "$$FORMAL_DIR/$$unit-$$task.log" | sed 's/^/    /'
-fi
-endef
-export formal_one
-
 formal:
 	@rm -rf $(FORMAL_DIR)
-	@mkdir -p $(FORMAL_DIR)
-	@for file in formal/*.sby; do \
-	  unit=$$(basename "$$file" .sby); \
-	  sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$$/d;s/[[:space:]].*//;p}' "$$file" | \
-	    sed "s/^/$$unit /"; \
-	done >$(FORMAL_DIR)/tasks.txt
-	@echo "formal: $$(wc -l <$(FORMAL_DIR)/tasks.txt) tasks on $(JOBS) jobs, $(FORMAL_TIMEOUT)s each"
-	@FORMAL_DIR=$(abspath $(FORMAL_DIR)) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) SBY=$(SBY) \
-	  xargs -r -d '\n' -n 1 -P $(JOBS) bash -c 'bash -c "$$formal_one" formal $$1' formal \
-	  <$(FORMAL_DIR)/tasks.txt | tee $(FORMAL_DIR)/results.txt
-	@passed=$$(grep -c '^PASS' $(FORMAL_DIR)/results.txt || true); \
-	  failed=$$(grep -c '^FAIL' $(FORMAL_DIR)/results.txt || true); \
-	  echo "$$passed passed, $$failed failed"; \
-	  if [[ $$((passed + failed)) -ne $$(wc -l <$(FORMAL_DIR)/tasks.txt) ]]; then \
-	    echo "error: not every task reported" >&2; exit 1; fi; \
-	  [[ $$passed -gt 0 && $$failed -eq 0 ]]
+	SBY=$(SBY) formal/run.sh --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) --out $(FORMAL_DIR) \
+	  $(if $(FORMAL_TASKS),--tasks '$(FORMAL_TASKS)')
 
 # Synthesis and timing of the whole design (SYNTH_TOP=unit for one unit)
 synth: | require-design
