@@ -19,10 +19,10 @@ cover_once: smtbmc yices
 cover_bound: smtbmc yices
 
 [script]
-prove_once: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_props.sv
-cover_once: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_props.sv
-prove_bound: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=2 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_props.sv
-cover_bound: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=2 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_props.sv
+prove_once: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
+cover_once: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
+prove_bound: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=4 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
+cover_bound: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=4 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
 prep -top chx_snoop_engine_props
 
 [files]
@@ -34,4 +34,5 @@ prep -top chx_snoop_engine_props
 ../rtl/chx_snoop_engine_rsp.sv
 ../rtl/chx_snoop_engine_rules.sv
 ../rtl/chx_snoop_engine.sv
+../rtl/chk/chx_snoop_engine_ref.sv
 chx_snoop_engine_props.sv

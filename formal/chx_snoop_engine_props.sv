@@ -23,8 +23,6 @@ module chx_snoop_engine_props
     input line_addr_t                  trk_snp_grant_line_i
 );
 
-  localparam int unsigned AgeWidth = 6;
-
   logic                    snp_hif_req_ready;
   logic                    snp_hif_req_credit;
   logic        [BANKS-1:0] snp_bank_valid;
@@ -116,138 +114,78 @@ module chx_snoop_engine_props
   end
 
   // Reference entry table
-  logic            [ ENTRIES-1:0] live_q;
-  logic            [ ENTRIES-1:0] sent_to_bank_q;
-  logic            [ ENTRIES-1:0] resolved_q;
-  logic            [ ENTRIES-1:0] bank_q;
-  logic            [   BANKS-1:0] bank_stalled;
-  logic                           output_stalled;
-  logic            [ ENTRIES-1:0] answered_q;
-  logic            [ ENTRIES-1:0] data_owed_q;
-  logic            [ ENTRIES-1:0] data_sent_q;
-  uqid_t                          uqid_q         [ENTRIES];
-  d2h_rsp_opcode_e                opcode_q       [ENTRIES];
-  logic            [AgeWidth-1:0] age_q          [ENTRIES];
-  logic            [CountWidth:0] credits_owed_q;
-  logic                           accept;
-  snp_idx_t                       accept_idx;
-  logic                           rsp_fire;
-  logic            [ ENTRIES-1:0] answered_now;
-  logic            [ ENTRIES-1:0] sent_now;
-  logic            [ ENTRIES-1:0] owed_now;
-  logic            [ ENTRIES-1:0] retire;
+  localparam int unsigned WaitWidth = (BOUND > 0) ? $clog2(BOUND + 1) : 1;
+
+  logic            [ ENTRIES-1:0]                live;
+  logic            [ ENTRIES-1:0]                resolved;
+  logic            [ ENTRIES-1:0]                answered;
+  logic            [ ENTRIES-1:0]                data_owed;
+  logic            [ ENTRIES-1:0]                data_sent;
+  uqid_t           [ ENTRIES-1:0]                uqid;
+  d2h_rsp_opcode_e [ ENTRIES-1:0]                opcode;
+  logic            [ ENTRIES-1:0][WaitWidth-1:0] wait_count;
+  logic            [CountWidth:0]                credits_owed;
+  logic            [ ENTRIES-1:0]                retire;
+  logic            [ ENTRIES-1:0]                dispatched;
+  logic            [ ENTRIES-1:0]                dispatched_again;
+  snp_idx_t        [   BANKS-1:0]                dispatch_idx;
+  logic                                          accept;
+  snp_idx_t                                      accept_idx;
+  logic                                          rsp_fire;
+  snp_idx_t                                      rsp_idx;
 
   assign accept = hif_snp_req_valid_i && snp_hif_req_ready;
   assign accept_idx = dut.free_idx;
   assign rsp_fire = snp_hif_rsp_valid && hif_snp_rsp_ready_i;
-
-  // Wait of a snoop in the engine alone, without its bank's resolve time and stalled cycles
-  assign bank_stalled = snp_bank_valid & ~bank_snp_ready_i;
-  assign output_stalled = snp_hif_rsp_valid && !hif_snp_rsp_ready_i;
+  assign rsp_idx = dut.rsp_idx;
 
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      answered_now[entry] = rsp_fire && dut.rsp_idx == snp_idx_t'(entry);
-      sent_now[entry] = hif_snp_data_sent_valid_i && hif_snp_data_sent_idx_i == snp_idx_t'(entry);
-      owed_now[entry] = data_owed_q[entry];
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (bank_snp_result_valid[bank] && bank_snp_result[bank].idx == snp_idx_t'(entry) &&
-            bank_snp_result[bank].data_src != SNP_DATA_NONE) begin
-          owed_now[entry] = 1'b1;
-        end
-      end
-      retire[entry] = live_q[entry] && (answered_q[entry] || answered_now[entry]) &&
-          (!owed_now[entry] || data_sent_q[entry] || sent_now[entry]);
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      dispatch_idx[bank] = snp_bank_op[bank].idx;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q         <= '0;
-      sent_to_bank_q <= '0;
-      resolved_q     <= '0;
-      answered_q     <= '0;
-      data_owed_q    <= '0;
-      data_sent_q    <= '0;
-      credits_owed_q <= '0;
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        age_q[entry] <= '0;
-      end
-    end else begin
-      credits_owed_q <= credits_owed_q + (CountWidth + 1)'($countones(
-          retire
-      )) - (CountWidth + 1)'(snp_hif_req_credit);
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (accept && accept_idx == snp_idx_t'(entry)) begin
-          live_q[entry]         <= 1'b1;
-          sent_to_bank_q[entry] <= 1'b0;
-          resolved_q[entry]     <= 1'b0;
-          answered_q[entry]     <= 1'b0;
-          data_owed_q[entry]    <= 1'b0;
-          data_sent_q[entry]    <= 1'b0;
-          age_q[entry]          <= '0;
-        end else if (retire[entry]) begin
-          live_q[entry] <= 1'b0;
-        end else if (live_q[entry]) begin
-          answered_q[entry]  <= answered_q[entry] || answered_now[entry];
-          data_owed_q[entry] <= owed_now[entry];
-          data_sent_q[entry] <= data_sent_q[entry] || sent_now[entry];
-          if (!answered_q[entry] && !(sent_to_bank_q[entry] && !resolved_q[entry]) &&
-              !output_stalled && !bank_stalled[bank_q[entry]] && age_q[entry] != '1) begin
-            age_q[entry] <= age_q[entry] + 1'b1;
-          end
-        end
-        for (int unsigned bank = 0; bank < BANKS; bank++) begin
-          if (dispatch[bank] && snp_bank_op[bank].idx == snp_idx_t'(entry)) begin
-            sent_to_bank_q[entry] <= 1'b1;
-          end
-          if (bank_snp_result_valid[bank] && bank_snp_result[bank].idx == snp_idx_t'(entry)) begin
-            resolved_q[entry] <= 1'b1;
-            opcode_q[entry]   <= bank_snp_result[bank].opcode;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      uqid_q[accept_idx] <= hif_snp_req_i.uqid;
-      bank_q[accept_idx] <= line_bank(hif_snp_req_i.line);
-    end
-  end
+  chx_snoop_engine_ref #(
+      .ENTRIES   (ENTRIES),
+      .WAIT_WIDTH(WaitWidth)
+  ) u_ref (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_i          (accept),
+      .accept_idx_i      (accept_idx),
+      .accept_uqid_i     (hif_snp_req_i.uqid),
+      .accept_bank_i     (line_bank(hif_snp_req_i.line)),
+      .dispatch_i        (dispatch),
+      .dispatch_idx_i    (dispatch_idx),
+      .bank_stalled_i    (snp_bank_valid & ~bank_snp_ready_i),
+      .result_valid_i    (bank_snp_result_valid),
+      .result_i          (bank_snp_result),
+      .rsp_fire_i        (rsp_fire),
+      .rsp_idx_i         (rsp_idx),
+      .output_stalled_i  (snp_hif_rsp_valid && !hif_snp_rsp_ready_i),
+      .data_sent_valid_i (hif_snp_data_sent_valid_i),
+      .data_sent_idx_i   (hif_snp_data_sent_idx_i),
+      .credit_i          (snp_hif_req_credit),
+      .live_o            (live),
+      .resolved_o        (resolved),
+      .answered_o        (answered),
+      .data_owed_o       (data_owed),
+      .data_sent_o       (data_sent),
+      .uqid_o            (uqid),
+      .opcode_o          (opcode),
+      .wait_o            (wait_count),
+      .credits_owed_o    (credits_owed),
+      .retire_o          (retire),
+      .dispatched_o      (dispatched),
+      .dispatched_again_o(dispatched_again)
+  );
 
   // Snoop data leaves once, for an entry that owes it
   always_comb begin
     if (rst_ni && hif_snp_data_sent_valid_i) begin
       assume (int'(hif_snp_data_sent_idx_i) < ENTRIES);
-      assume (live_q[hif_snp_data_sent_idx_i] && !data_sent_q[hif_snp_data_sent_idx_i]);
-      assume (data_owed_q[hif_snp_data_sent_idx_i]);
-    end
-  end
-
-
-  // Credit available and banks ready, for the bound
-  if (BOUND != 0) begin : g_bound_environment
-    always_comb begin
-      assume (hif_snp_rsp_ready_i);
-      assume (bank_snp_ready_i == '1);
-    end
-  end
-
-  logic [ENTRIES-1:0] dispatched_twice;
-  logic [ENTRIES-1:0] resolved_twice;
-
-  always_comb begin
-    dispatched_twice = '0;
-    resolved_twice   = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (dispatch[bank]) begin
-        dispatched_twice[snp_bank_op[bank].idx] = sent_to_bank_q[snp_bank_op[bank].idx];
-      end
-      if (bank_snp_result_valid[bank]) begin
-        resolved_twice[bank_snp_result[bank].idx] = resolved_q[bank_snp_result[bank].idx];
-      end
+      assume (live[hif_snp_data_sent_idx_i] && data_owed[hif_snp_data_sent_idx_i] &&
+          !data_sent[hif_snp_data_sent_idx_i]);
     end
   end
 
@@ -255,34 +193,33 @@ module chx_snoop_engine_props
     if (rst_ni) begin
       // Accepted into a free entry, sent to its bank once
       if (accept) begin
-        assert (!live_q[accept_idx] && int'(accept_idx) < ENTRIES);
+        assert (!live[accept_idx] && int'(accept_idx) < ENTRIES);
       end
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (snp_bank_valid[bank]) begin
-          assert (live_q[snp_bank_op[bank].idx]);
           assert (line_bank(snp_bank_op[bank].line) == 1'(bank));
         end
       end
-      assert (dispatched_twice == '0);
+      assert (dispatched == (dispatched & live) && dispatched_again == '0);
 
       // One response a snoop, after its result, with the snoop's uqid and the result's opcode
       if (snp_hif_rsp_valid) begin
-        assert (live_q[dut.rsp_idx] && resolved_q[dut.rsp_idx] && !answered_q[dut.rsp_idx]);
-        assert (snp_hif_rsp.uqid == uqid_q[dut.rsp_idx]);
-        assert (snp_hif_rsp.opcode == opcode_q[dut.rsp_idx]);
+        assert (live[rsp_idx] && resolved[rsp_idx] && !answered[rsp_idx]);
+        assert (snp_hif_rsp.uqid == uqid[rsp_idx]);
+        assert (snp_hif_rsp.opcode == opcode[rsp_idx]);
       end
 
       // The entry frees exactly when its response and data are out
-      assert (dut.entry_valid_q[ENTRIES-1:0] == live_q);
+      assert (dut.entry_valid_q[ENTRIES-1:0] == live);
 
       // One credit for each freed entry, returned while any is owed
-      assert (snp_hif_req_credit == (credits_owed_q != '0));
-      assert (int'(credits_owed_q) <= ENTRIES);
+      assert (snp_hif_req_credit == (credits_owed != '0));
+      assert (int'(credits_owed) <= ENTRIES);
 
-      // Every snoop is answered within the bound
+      // Every snoop is answered within the bound of engine cycles
       if (BOUND != 0) begin
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          assert (!live_q[entry] || answered_q[entry] || int'(age_q[entry]) < BOUND);
+          assert (!live[entry] || answered[entry] || int'(wait_count[entry]) < BOUND);
         end
       end
     end
@@ -291,11 +228,11 @@ module chx_snoop_engine_props
   // Reachability
   always_comb begin
     if (rst_ni) begin
-      cover (live_q == '1);
-      cover (hif_snp_data_sent_valid_i && !answered_q[hif_snp_data_sent_idx_i]);
+      cover (live == '1);
+      cover (hif_snp_data_sent_valid_i && !answered[hif_snp_data_sent_idx_i]);
       cover (rsp_fire && $countones(retire) == 2);
       if (BOUND != 0) begin
-        cover (snp_hif_rsp_valid && int'(age_q[dut.rsp_idx]) == BOUND - 1);
+        cover (snp_hif_rsp_valid && int'(wait_count[rsp_idx]) == BOUND - 1);
       end
     end
   end

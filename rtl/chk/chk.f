@@ -26,5 +26,6 @@ rtl/chk/chx_axi_order_list_inv_chk.sv
 rtl/chk/chx_axi_bresp_inv_chk.sv
 rtl/chk/chx_axi_port_inv_chk.sv
 rtl/chk/chx_tag_pipe_inv_chk.sv
+rtl/chk/chx_snoop_engine_ref.sv
 rtl/chk/chx_snoop_engine_inv_chk.sv
 rtl/chk/chx_tracker_inv_chk.sv

@@ -4,7 +4,7 @@ module chx_snoop_engine_inv_chk
   import chx_pkg::*;
 #(
     parameter int unsigned ENTRIES = SNP_ENTRIES,
-    parameter int unsigned BOUND = 2 * ENTRIES + 1,
+    parameter int unsigned BOUND = 2 * ENTRIES,
     localparam int unsigned CountWidth = $clog2(ENTRIES + 1)
 ) (
     input logic                      clk_i,
@@ -27,115 +27,67 @@ module chx_snoop_engine_inv_chk
     input logic        [ENTRIES-1:0] entry_valid_q
 );
 
-  localparam int unsigned AgeWidth = 8;
+  localparam int unsigned WaitWidth = 8;
 
-  // Reference entry table, from the ports alone
-  logic            [ ENTRIES-1:0] live_q;
-  logic            [ ENTRIES-1:0] resolved_q;
-  logic            [ ENTRIES-1:0] in_bank_q;
-  logic            [ ENTRIES-1:0] dispatched_now;
-  logic            [ ENTRIES-1:0] dispatched_again;
-  logic            [ ENTRIES-1:0] answered_q;
-  logic            [ ENTRIES-1:0] data_owed_q;
-  logic            [ ENTRIES-1:0] data_sent_q;
-  logic            [ ENTRIES-1:0] bank_q;
-  uqid_t                          uqid_q           [ENTRIES];
-  d2h_rsp_opcode_e                opcode_q         [ENTRIES];
-  logic            [AgeWidth-1:0] wait_q           [ENTRIES];
-  logic            [CountWidth:0] credits_owed_q;
-  logic                           rsp_fire;
-  logic            [ ENTRIES-1:0] answered_now;
-  logic            [ ENTRIES-1:0] sent_now;
-  logic            [ ENTRIES-1:0] owed_now;
-  logic            [ ENTRIES-1:0] resolved_now;
-  logic            [ ENTRIES-1:0] retire;
-  logic            [   BANKS-1:0] bank_stalled;
-  logic                           output_stalled;
+  logic            [ ENTRIES-1:0]                live_q;
+  logic            [ ENTRIES-1:0]                resolved_q;
+  logic            [ ENTRIES-1:0]                answered_q;
+  logic            [ ENTRIES-1:0]                data_owed_q;
+  logic            [ ENTRIES-1:0]                data_sent_q;
+  uqid_t           [ ENTRIES-1:0]                uqid_q;
+  d2h_rsp_opcode_e [ ENTRIES-1:0]                opcode_q;
+  logic            [ ENTRIES-1:0][WaitWidth-1:0] wait_q;
+  logic            [CountWidth:0]                credits_owed_q;
+  logic            [ ENTRIES-1:0]                retire;
+  logic            [ ENTRIES-1:0]                dispatched_now;
+  logic            [ ENTRIES-1:0]                dispatched_again;
+  logic                                          rsp_fire;
+
+  snp_idx_t        [   BANKS-1:0]                dispatch_idx;
 
   assign rsp_fire = snp_hif_rsp_valid_o && hif_snp_rsp_ready_i;
-  assign bank_stalled = snp_bank_valid_o & ~bank_snp_ready_i;
-  assign output_stalled = snp_hif_rsp_valid_o && !hif_snp_rsp_ready_i;
 
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      answered_now[entry] = rsp_fire && rsp_idx == snp_idx_t'(entry);
-      sent_now[entry] = hif_snp_data_sent_valid_i && hif_snp_data_sent_idx_i == snp_idx_t'(entry);
-      owed_now[entry] = data_owed_q[entry];
-      resolved_now[entry] = 1'b0;
-      dispatched_now[entry] = 1'b0;
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (snp_bank_valid_o[bank] && bank_snp_ready_i[bank] &&
-            snp_bank_op_o[bank].idx == snp_idx_t'(entry)) begin
-          dispatched_now[entry] = 1'b1;
-        end
-      end
-      dispatched_again[entry] = dispatched_now[entry] && (in_bank_q[entry] || resolved_q[entry]);
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (bank_snp_result_valid_i[bank] && bank_snp_result_i[bank].idx == snp_idx_t'(entry)) begin
-          resolved_now[entry] = 1'b1;
-          owed_now[entry] = owed_now[entry] || (bank_snp_result_i[bank].data_src != SNP_DATA_NONE);
-        end
-      end
-      retire[entry] = live_q[entry] && (answered_q[entry] || answered_now[entry]) &&
-          (!owed_now[entry] || data_sent_q[entry] || sent_now[entry]);
-    end
-  end
-
-  // Update the table. The wait leaves out the bank's own resolve time and cycles lost to a busy
-  // bank or a stalled response, so it measures the engine alone.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q         <= '0;
-      resolved_q     <= '0;
-      in_bank_q      <= '0;
-      answered_q     <= '0;
-      data_owed_q    <= '0;
-      data_sent_q    <= '0;
-      credits_owed_q <= '0;
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        wait_q[entry] <= '0;
-      end
-    end else begin
-      credits_owed_q <= credits_owed_q + (CountWidth + 1)'($countones(
-          retire
-      )) - (CountWidth + 1)'(snp_hif_req_credit_o);
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (accept && free_idx == snp_idx_t'(entry)) begin
-          live_q[entry]      <= 1'b1;
-          resolved_q[entry]  <= 1'b0;
-          in_bank_q[entry]   <= 1'b0;
-          answered_q[entry]  <= 1'b0;
-          data_owed_q[entry] <= 1'b0;
-          data_sent_q[entry] <= 1'b0;
-          wait_q[entry]      <= '0;
-        end else if (retire[entry]) begin
-          live_q[entry] <= 1'b0;
-        end else if (live_q[entry]) begin
-          resolved_q[entry]  <= resolved_q[entry] || resolved_now[entry];
-          in_bank_q[entry]   <= (in_bank_q[entry] || dispatched_now[entry]) && !resolved_now[entry];
-          answered_q[entry]  <= answered_q[entry] || answered_now[entry];
-          data_owed_q[entry] <= owed_now[entry];
-          data_sent_q[entry] <= data_sent_q[entry] || sent_now[entry];
-          if (!answered_q[entry] && !in_bank_q[entry] && !output_stalled &&
-              !bank_stalled[bank_q[entry]] && wait_q[entry] != '1) begin
-            wait_q[entry] <= wait_q[entry] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      uqid_q[free_idx] <= hif_snp_req_i.uqid;
-      bank_q[free_idx] <= line_bank(hif_snp_req_i.line);
-    end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (bank_snp_result_valid_i[bank]) begin
-        opcode_q[bank_snp_result_i[bank].idx] <= bank_snp_result_i[bank].opcode;
-      end
+      dispatch_idx[bank] = snp_bank_op_o[bank].idx;
     end
   end
+
+  // Reference entry table, from the ports alone
+  chx_snoop_engine_ref #(
+      .ENTRIES   (ENTRIES),
+      .WAIT_WIDTH(WaitWidth)
+  ) u_ref (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_i          (accept),
+      .accept_idx_i      (free_idx),
+      .accept_uqid_i     (hif_snp_req_i.uqid),
+      .accept_bank_i     (line_bank(hif_snp_req_i.line)),
+      .dispatch_i        (snp_bank_valid_o & bank_snp_ready_i),
+      .dispatch_idx_i    (dispatch_idx),
+      .bank_stalled_i    (snp_bank_valid_o & ~bank_snp_ready_i),
+      .result_valid_i    (bank_snp_result_valid_i),
+      .result_i          (bank_snp_result_i),
+      .rsp_fire_i        (rsp_fire),
+      .rsp_idx_i         (rsp_idx),
+      .output_stalled_i  (snp_hif_rsp_valid_o && !hif_snp_rsp_ready_i),
+      .data_sent_valid_i (hif_snp_data_sent_valid_i),
+      .data_sent_idx_i   (hif_snp_data_sent_idx_i),
+      .credit_i          (snp_hif_req_credit_o),
+      .live_o            (live_q),
+      .resolved_o        (resolved_q),
+      .answered_o        (answered_q),
+      .data_owed_o       (data_owed_q),
+      .data_sent_o       (data_sent_q),
+      .uqid_o            (uqid_q),
+      .opcode_o          (opcode_q),
+      .wait_o            (wait_q),
+      .credits_owed_o    (credits_owed_q),
+      .retire_o          (retire),
+      .dispatched_o      (dispatched_now),
+      .dispatched_again_o(dispatched_again)
+  );
 
   default clocking @(posedge clk_i);
   endclocking
