@@ -209,7 +209,7 @@ module chx_tag_pipe_state_props
   assign access_write = op_write_i ||
       (op_tracker_i && tracker_kind == TOP_REPLAY && tracker_op_i.primary.is_write);
 
-  // Small sets and tags; tracker operations name the way their request allocated
+  // Keep sets and tags small and tracker operations on their allocated way
   always_comb begin
     assume (int'(op_set_i) < SET_COUNT);
     if (valid_q3) begin
@@ -282,7 +282,7 @@ module chx_tag_pipe_state_props
         end
       end
 
-      // E or M only from a grant of E or M; M from E only by a write
+      // E or M only from a grant of E or M, and M from E only by a write
       if (state_write_valid) begin
         for (int unsigned way = 0; way < WAYS; way++) begin
           if (owned(state_write[way]) && !owned(state_q3[way])) begin

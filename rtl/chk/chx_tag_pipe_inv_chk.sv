@@ -74,7 +74,7 @@ module chx_tag_pipe_inv_chk
   c_line_in_one_way :
   cover property (op_valid_i && tags_read && state_i[0] != WAY_I && state_i[WAYS-1] != WAY_I);
 
-  // E or M only from a grant of E or M; M from E only by a write to the line
+  // E or M only from a grant of E or M, and M from E only by a write to the line
   a_owned_by_grant :
   assert property (state_write_valid_o |-> (gained & ~granted) == '0);
   c_owned_by_grant :
