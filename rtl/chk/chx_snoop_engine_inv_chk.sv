@@ -1,0 +1,160 @@
+// Snoop engine accounting invariants
+
+module chx_snoop_engine_inv_chk
+  import chx_pkg::*;
+#(
+    parameter int unsigned ENTRIES = SNP_ENTRIES,
+    parameter int unsigned BOUND = 2 * ENTRIES,
+    localparam int unsigned CountWidth = $clog2(ENTRIES + 1)
+) (
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      accept,
+    input snp_idx_t                  free_idx,
+    input h2d_req_t                  hif_snp_req_i,
+    input logic                      snp_hif_req_credit_o,
+    input logic        [  BANKS-1:0] snp_bank_valid_o,
+    input snp_op_t     [  BANKS-1:0] snp_bank_op_o,
+    input logic        [  BANKS-1:0] bank_snp_ready_i,
+    input logic        [  BANKS-1:0] bank_snp_result_valid_i,
+    input snp_result_t [  BANKS-1:0] bank_snp_result_i,
+    input logic                      snp_hif_rsp_valid_o,
+    input d2h_rsp_t                  snp_hif_rsp_o,
+    input snp_idx_t                  rsp_idx,
+    input logic                      hif_snp_rsp_ready_i,
+    input logic                      hif_snp_data_sent_valid_i,
+    input snp_idx_t                  hif_snp_data_sent_idx_i,
+    input logic        [ENTRIES-1:0] entry_valid_q
+);
+
+  localparam int unsigned WaitWidth = 8;
+
+  logic            [ ENTRIES-1:0]                live_q;
+  logic            [ ENTRIES-1:0]                resolved_q;
+  logic            [ ENTRIES-1:0]                answered_q;
+  logic            [ ENTRIES-1:0]                data_owed_q;
+  logic            [ ENTRIES-1:0]                data_sent_q;
+  uqid_t           [ ENTRIES-1:0]                uqid_q;
+  d2h_rsp_opcode_e [ ENTRIES-1:0]                opcode_q;
+  logic            [ ENTRIES-1:0][WaitWidth-1:0] wait_q;
+  logic            [CountWidth:0]                credits_owed_q;
+  logic            [ ENTRIES-1:0]                retire;
+  logic            [ ENTRIES-1:0]                dispatched_now;
+  logic            [ ENTRIES-1:0]                dispatched_again;
+  logic                                          rsp_fire;
+
+  snp_idx_t        [   BANKS-1:0]                dispatch_idx;
+
+  assign rsp_fire = snp_hif_rsp_valid_o && hif_snp_rsp_ready_i;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      dispatch_idx[bank] = snp_bank_op_o[bank].idx;
+    end
+  end
+
+  // Reference entry table, from the ports alone
+  chx_snoop_engine_ref #(
+      .ENTRIES   (ENTRIES),
+      .WAIT_WIDTH(WaitWidth)
+  ) u_ref (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_i          (accept),
+      .accept_idx_i      (free_idx),
+      .accept_uqid_i     (hif_snp_req_i.uqid),
+      .accept_bank_i     (line_bank(hif_snp_req_i.line)),
+      .dispatch_i        (snp_bank_valid_o & bank_snp_ready_i),
+      .dispatch_idx_i    (dispatch_idx),
+      .bank_stalled_i    (snp_bank_valid_o & ~bank_snp_ready_i),
+      .result_valid_i    (bank_snp_result_valid_i),
+      .result_i          (bank_snp_result_i),
+      .rsp_fire_i        (rsp_fire),
+      .rsp_idx_i         (rsp_idx),
+      .output_stalled_i  (snp_hif_rsp_valid_o && !hif_snp_rsp_ready_i),
+      .data_sent_valid_i (hif_snp_data_sent_valid_i),
+      .data_sent_idx_i   (hif_snp_data_sent_idx_i),
+      .credit_i          (snp_hif_req_credit_o),
+      .live_o            (live_q),
+      .resolved_o        (resolved_q),
+      .answered_o        (answered_q),
+      .data_owed_o       (data_owed_q),
+      .data_sent_o       (data_sent_q),
+      .uqid_o            (uqid_q),
+      .opcode_o          (opcode_q),
+      .wait_o            (wait_q),
+      .credits_owed_o    (credits_owed_q),
+      .retire_o          (retire),
+      .dispatched_o      (dispatched_now),
+      .dispatched_again_o(dispatched_again)
+  );
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // Sent to its bank once
+  a_dispatch_once :
+  assert property (dispatched_now == (dispatched_now & live_q) && dispatched_again == '0);
+  c_dispatch_both_banks :
+  cover property ($countones(dispatched_now) == 2);
+
+  // One response a snoop, after its result, with its own uqid and the result's opcode
+  a_response_once :
+  assert property (snp_hif_rsp_valid_o |-> live_q[rsp_idx] && resolved_q[rsp_idx] &&
+      !answered_q[rsp_idx]);
+  c_response_once :
+  cover property (rsp_fire && $countones(live_q) >= 4);
+
+  a_response_fields :
+  assert property (snp_hif_rsp_valid_o |-> snp_hif_rsp_o.uqid == uqid_q[rsp_idx] &&
+      snp_hif_rsp_o.opcode == opcode_q[rsp_idx]);
+  c_response_with_data :
+  cover property (rsp_fire && data_owed_q[rsp_idx]);
+
+  // An entry frees exactly when its response and data have left
+  a_entry_frees_when_done :
+  assert property (entry_valid_q == live_q);
+  c_two_free_at_once :
+  cover property ($countones(retire) == 2);
+
+  // One credit for each freed entry, returned while any is owed
+  a_credit_per_entry :
+  assert property (snp_hif_req_credit_o == (credits_owed_q != '0) &&
+      int'(credits_owed_q) <= ENTRIES);
+  c_credits_queued :
+  cover property (credits_owed_q >= (CountWidth + 1)'(2));
+
+  // Every snoop is answered within the bound, not counting cycles its bank or the response stalled
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_bound
+    a_response_bound :
+    assert property (live_q[entry] && !answered_q[entry] |-> int'(wait_q[entry]) < BOUND);
+  end
+  c_response_wait :
+  cover property (snp_hif_rsp_valid_o && int'(wait_q[rsp_idx]) >= 8);
+
+endmodule
+
+bind chx_snoop_engine chx_snoop_engine_inv_chk #(
+    .ENTRIES(ENTRIES)
+) u_chx_snoop_engine_inv_chk (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .accept                   (accept),
+    .free_idx                 (free_idx),
+    .hif_snp_req_i            (hif_snp_req_i),
+    .snp_hif_req_credit_o     (snp_hif_req_credit_o),
+    .snp_bank_valid_o         (snp_bank_valid_o),
+    .snp_bank_op_o            (snp_bank_op_o),
+    .bank_snp_ready_i         (bank_snp_ready_i),
+    .bank_snp_result_valid_i  (bank_snp_result_valid_i),
+    .bank_snp_result_i        (bank_snp_result_i),
+    .snp_hif_rsp_valid_o      (snp_hif_rsp_valid_o),
+    .snp_hif_rsp_o            (snp_hif_rsp_o),
+    .rsp_idx                  (rsp_idx),
+    .hif_snp_rsp_ready_i      (hif_snp_rsp_ready_i),
+    .hif_snp_data_sent_valid_i(hif_snp_data_sent_valid_i),
+    .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx_i),
+    .entry_valid_q            (entry_valid_q)
+);
