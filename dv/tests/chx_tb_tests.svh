@@ -103,6 +103,8 @@ task automatic apply_settings();
       "snoops_max",
       "latency_min",
       "latency_max",
+      "data_latency_min",
+      "data_latency_max",
       "go_mix",
       "err_permille",
       "drop_permille",
