@@ -202,10 +202,50 @@ set word.
 The tracker's CAM result for the line (``trk_bank_match_i``) arrives in
 resolve. Its status fields show the entry as it is at the start of the
 resolve cycle, and an entry freed since the compare is reported as no match.
-The bank adds a bypass from the previous resolve of the same bank: when the
-current line equals the line for which the previous resolve created a
-request, an eviction or a waiting entry, that entry is the match. A tracker
-operation or replay that matches its own entry treats it as no match.
+That view holds every resolve result except the one of the previous resolve,
+which the tracker has not yet applied (see `Result register`_). The bank
+therefore applies the result waiting in its result register to the match
+before it decides. This same-line bypass serves snoops, accelerator
+operations and tracker operations alike:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result of the previous resolve
+     - Match seen by the current resolve
+   * - request, eviction or waiting entry created for the current line
+     - that entry, with the kind, way, victim buffer entry, mode and write of
+       the result, not granted and without data
+   * - join to the matched entry
+     - ``writes_waiting`` set when the joined operation is a write
+   * - done of the matched entry's fill, fill error or grant
+     - kind ``TRK_REPLAY``, and ``data_here`` set unless a deferred snoop is
+       queued on the entry
+   * - done of the matched entry's deferred snoop
+     - ``data_here`` set when the entry's completion is done and no other
+       deferred snoop is queued
+   * - done of a replay of a waiting matched entry
+     - kind ``TRK_REPLAY``
+   * - done of a write on the matched entry
+     - ``writes_waiting`` cleared when that write was the entry's only one
+   * - snoop recorded on the matched entry
+     - ``grant_state`` set to the state the snoop leaves, ``data_here``
+       cleared
+
+To make these rules exact, the match also carries ``completion_done``,
+``snoop_queued`` (a deferred snoop waits on the entry) and ``writes_single``
+(exactly one write is counted). A result from two resolves back needs no
+bypass, because the tracker applied it at the end of the previous cycle and
+the CAM compare of that cycle already covered the entries it created. A
+tracker operation or replay that matches its own entry treats it as no match.
+
+Consider a read for ownership granted M whose data has not arrived. SnpInv
+and then SnpData of one host transaction resolve in consecutive cycles.
+SnpInv is answered RspIFwdM and recorded on the entry with the state I and
+data owed. While SnpData resolves, that record is still in the result
+register, so the bypass shows the entry at I and SnpData is answered RspIHitI
+with no data. Without the bypass it would be answered RspSFwdM with data that
+never exists, and its snoop engine entry would never free.
 
 For accelerator operations, resolve decides:
 
@@ -248,20 +288,31 @@ answered at once and recorded on the tracker entry (``snoop_valid`` with the
 data need and the state after the snoop); the tracker later sends it back as
 a ``TOP_SNOOP`` operation, which reads the data and changes the state.
 
-Bank outputs leave at fixed points counted from the grant cycle: the tracker
-result in s3 (applied by the tracker at the end of that cycle), the write
-completion, snoop result, walk answer and statistics in s4, and read data,
-victim data and snoop data in s5. A tag write also rides in any slot whose
-operation reads no tags, and operations that may allocate are throttled so
-the four-entry pending tag write queue never overflows. Victim choice uses
-the tracker's ``locked_ways`` for the set, except that a tracker operation
-may reuse its own entry's way. A deferred snoop acts only on the way that
-still holds its line and only lowers its state; if it invalidates a way that
-is upgrading again, the bank reports ``upgrade_lost``.
+Bank outputs leave at fixed points counted from the grant cycle: the write
+completion, snoop result, tracker result, walk answer and statistics in s4,
+and read data, victim data and snoop data in s5. A tag write also rides in
+any slot whose operation reads no tags, and operations that may allocate are
+throttled so the four-entry pending tag write queue never overflows. Victim
+choice uses the tracker's ``locked_ways`` for the set, except that a tracker
+operation may reuse its own entry's way. A deferred snoop acts only on the
+way that still holds its line and only lowers its state. If it invalidates a
+way that is upgrading again, the bank reports ``upgrade_lost``.
 
 The hit and miss statistics count new accelerator operations only: a hit is
 an operation performed at once, and a join, request or wait counts as a
 miss.
+
+Result register
+~~~~~~~~~~~~~~~
+
+Resolve registers its whole tracker result (``rsv_trk_t``) at the end of s3.
+The register drives ``bank_trk_result_o`` during s4, and the tracker applies
+it to its entries at the end of s4, so the next state of every tracker entry
+depends only on registered inputs. The take of the eviction offer is
+registered with it (``bank_trk_evict_token_take_o`` is high in s4). The
+tracker replaces a taken offer only at the end of s4, so a resolve in s4 sees
+the taken offer still valid and must not use it. A miss in that cycle that
+needs an eviction entry waits as when no offer is made.
 
 Data array
 ~~~~~~~~~~
@@ -290,8 +341,15 @@ is free. Offers are distinct entries and are refilled in the cycle after
 they are taken.
 
 The CAM compares each bank's s2 line against every live entry and returns
-the result in s3. Grants are applied in the cycle after the host channel
-interface accepts them and are never stalled. Data messages name their fill
+the result in s3. The compare also covers the entries that the bank's result
+register creates in that cycle (a request, a waiting entry or an eviction),
+and a request's allocated way counts as locked for its set, so a lookup finds
+an entry whose result is applied in the same cycle as the compare. Resolve
+results are applied at the end of s4, the cycle after the resolve that made
+them, in resolve order.
+
+Grants are applied in the cycle after the host channel interface accepts
+them and are never stalled. Data messages name their fill
 buffer slot. When an entry has both grant and data (or a grant that carries
 none) it sends a tracker operation to its bank:
 
@@ -326,6 +384,16 @@ is first offered, so ``trk_bank_op_o.data`` holds the line.
 Evictions are answered through the eviction engine (``trk_evb_pull_o``) and
 uncached writes through the accelerator port (``trk_axi_pull_o``). An entry
 is freed when its host transaction is complete and its wait list is empty.
+
+An entry that a lookup of either bank matched in s3 is not freed in that
+cycle. The result of that lookup is then in the result register, and an
+entry that this result names is not freed before the result is applied, so
+an operation that joins an entry in the cycle the entry would otherwise free
+is never lost. For example, a dirty eviction entry for line V has its
+GO_WritePull, and a read of V resolves with the entry live and joins it. If
+V's data leaves in that cycle, the entry stays valid until the join is
+applied, and the read then replays from its wait list.
+
 Writes that waited on an entry when it was granted E or M replay before a
 deferred snoop on that entry is performed.
 
