@@ -65,6 +65,11 @@ module chx_tracker
   logic            [    TRK_ENTRIES-1:0] entry_vb_valid;
   vb_idx_t         [    TRK_ENTRIES-1:0] entry_vb_idx;
   logic            [    TRK_ENTRIES-1:0] entry_writes_waiting;
+  logic            [    TRK_ENTRIES-1:0] entry_writes_single;
+  logic            [    TRK_ENTRIES-1:0] entry_completion_done;
+  logic            [    TRK_ENTRIES-1:0] entry_snoop_queued;
+  logic            [    TRK_ENTRIES-1:0] entry_hold;
+  logic            [    TRK_ENTRIES-1:0] cam_hold                 [BANKS];
   region_mode_e    [    TRK_ENTRIES-1:0] entry_mode;
   d2h_req_opcode_e [    TRK_ENTRIES-1:0] entry_opcode;
   logic            [    TRK_ENTRIES-1:0] entry_request_pending;
@@ -73,6 +78,7 @@ module chx_tracker
   logic            [    TRK_ENTRIES-1:0] entry_write_pull_pending;
   logic            [    TRK_ENTRIES-1:0] entry_write_pull_error;
   logic            [    TRK_ENTRIES-1:0] entry_op_ready;
+  logic            [    TRK_ENTRIES-1:0] entry_op_ready_now;
   trk_op_kind_e    [    TRK_ENTRIES-1:0] entry_op_kind;
   logic            [    TRK_ENTRIES-1:0] entry_op_from_list;
   logic            [    TRK_ENTRIES-1:0] entry_op_fill_read;
@@ -90,6 +96,12 @@ module chx_tracker
   go_state_e       [    TRK_ENTRIES-1:0] entry_snoop_state;
   logic            [    TRK_ENTRIES-1:0] entry_snoop_overflow;
   logic            [    TRK_ENTRIES-1:0] entry_free;
+
+  // Requests created by this cycle's results
+  logic            [          BANKS-1:0] new_request_valid;
+  trk_idx_t        [          BANKS-1:0] new_request_idx;
+  d2h_req_opcode_e [          BANKS-1:0] new_request_opcode;
+  line_addr_t      [          BANKS-1:0] new_request_line;
 
   // Token bookkeeping
   logic            [    TRK_ENTRIES-1:0] entry_settle;
@@ -109,6 +121,9 @@ module chx_tracker
   logic            [          BANKS-1:0] issue_apply_from_list;
   op_ref_t         [          BANKS-1:0] issue_apply_next;
   logic            [    TRK_ENTRIES-1:0] bank_ready               [BANKS];
+  logic            [    TRK_ENTRIES-1:0] bank_ready_now           [BANKS];
+  logic            [          BANKS-1:0] direct_valid;
+  trk_idx_t        [          BANKS-1:0] direct_idx;
   logic                                  fill_priority_q;
 
   // Host side
@@ -285,6 +300,7 @@ module chx_tracker
         .pick_from_list_i(apply_from_list),
         .pick_next_i(apply_next),
         .wake_i(wake_q),
+        .hold_i(entry_hold[entry]),
         .valid_o(entry_valid[entry]),
         .kind_o(entry_kind[entry]),
         .line_o(entry_line[entry]),
@@ -296,6 +312,9 @@ module chx_tracker
         .vb_valid_o(entry_vb_valid[entry]),
         .vb_idx_o(entry_vb_idx[entry]),
         .writes_waiting_o(entry_writes_waiting[entry]),
+        .writes_single_o(entry_writes_single[entry]),
+        .completion_done_o(entry_completion_done[entry]),
+        .snoop_queued_o(entry_snoop_queued[entry]),
         .mode_o(entry_mode[entry]),
         .opcode_o(entry_opcode[entry]),
         .request_pending_o(entry_request_pending[entry]),
@@ -307,6 +326,7 @@ module chx_tracker
         .op_kind_o(entry_op_kind[entry]),
         .op_from_list_o(entry_op_from_list[entry]),
         .op_fill_read_o(entry_op_fill_read[entry]),
+        .op_ready_now_o(entry_op_ready_now[entry]),
         .data_held_o(entry_data_held[entry]),
         .fill_slot_o(entry_fill_slot[entry]),
         .fill_state_o(entry_fill_state[entry]),
@@ -331,7 +351,7 @@ module chx_tracker
       .entry_valid_i               (entry_valid),
       .entry_settle_i              (entry_settle),
       .entry_release_i             (entry_release),
-      .entry_free_any_i            (|entry_free),
+      .entry_free_i                (entry_free),
       .trk_bank_token_valid_o      (trk_bank_token_valid_o),
       .trk_bank_token_idx_o        (trk_bank_token_idx_o),
       .bank_trk_token_take_i       (bank_trk_token_take_i),
@@ -349,6 +369,7 @@ module chx_tracker
         .rst_ni                (rst_ni),
         .lookup_valid_i        (bank_trk_lookup_valid_i[bank]),
         .lookup_line_i         (bank_trk_lookup_line_i[bank]),
+        .result_i              (bank_trk_result_i[bank]),
         .entry_valid_i         (entry_valid),
         .entry_line_i          (entry_line),
         .entry_kind_i          (entry_kind),
@@ -359,15 +380,34 @@ module chx_tracker
         .entry_way_i           (entry_way),
         .entry_vb_valid_i      (entry_vb_valid),
         .entry_vb_idx_i        (entry_vb_idx),
-        .entry_writes_waiting_i(entry_writes_waiting),
-        .entry_mode_i          (entry_mode),
-        .match_o               (trk_bank_match_o[bank])
+        .entry_writes_waiting_i (entry_writes_waiting),
+        .entry_writes_single_i  (entry_writes_single),
+        .entry_completion_done_i(entry_completion_done),
+        .entry_snoop_queued_i   (entry_snoop_queued),
+        .entry_mode_i           (entry_mode),
+        .match_o                (trk_bank_match_o[bank]),
+        .hold_o                 (cam_hold[bank])
     );
 
     always_comb begin
       for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
         bank_ready[bank][entry] = entry_op_ready[entry] &&
             (line_bank(entry_line[entry]) == 1'(bank));
+        bank_ready_now[bank][entry] = entry_op_ready_now[entry] &&
+            (line_bank(entry_line[entry]) == 1'(bank));
+      end
+    end
+
+    // Only the entries named by this cycle's response and data message can become ready now
+    always_comb begin
+      direct_valid[bank] = 1'b0;
+      direct_idx[bank] = hif_trk_data_cqid_i;
+      if (hif_trk_data_valid_i && bank_ready_now[bank][hif_trk_data_cqid_i]) begin
+        direct_valid[bank] = 1'b1;
+      end
+      if (hif_trk_rsp_valid_i && bank_ready_now[bank][hif_trk_rsp_i.cqid]) begin
+        direct_valid[bank] = 1'b1;
+        direct_idx[bank] = hif_trk_rsp_i.cqid;
       end
     end
 
@@ -398,6 +438,8 @@ module chx_tracker
         .snoop_opcode_i   (entry_snoop_opcode),
         .snoop_uqid_i     (entry_snoop_uqid),
         .snoop_state_i    (entry_snoop_state),
+        .direct_valid_i   (direct_valid[bank]),
+        .direct_idx_i     (direct_idx[bank]),
         .join_valid_i     (bank_trk_result_i[bank].join_valid),
         .join_idx_i       (bank_trk_result_i[bank].join_idx),
         .join_op_i        (bank_trk_result_i[bank].join_op),
@@ -418,6 +460,24 @@ module chx_tracker
         .op_o             (trk_bank_op_o[bank]),
         .op_ready_i       (bank_trk_op_ready_i[bank])
     );
+  end
+
+  // A result's own request goes before its eviction, which waits for the entry pick
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      new_request_valid[bank]  = bank_trk_result_i[bank].request_valid;
+      new_request_idx[bank]    = bank_trk_result_i[bank].request_idx;
+      new_request_opcode[bank] = bank_trk_result_i[bank].request_opcode;
+      new_request_line[bank]   = bank_trk_result_i[bank].request_line;
+    end
+  end
+
+  // Entries matched in resolve by either bank
+  always_comb begin
+    entry_hold = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      entry_hold = entry_hold | cam_hold[bank];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -456,6 +516,10 @@ module chx_tracker
       .entry_write_pull_pending_i(entry_write_pull_pending),
       .entry_write_pull_error_i  (entry_write_pull_error),
       .entry_primary_i           (entry_primary),
+      .new_request_valid_i       (new_request_valid),
+      .new_request_idx_i         (new_request_idx),
+      .new_request_opcode_i      (new_request_opcode),
+      .new_request_line_i        (new_request_line),
       .hif_trk_rsp_valid_i       (hif_trk_rsp_valid_i),
       .hif_trk_rsp_i             (hif_trk_rsp_i),
       .hif_trk_data_valid_i      (hif_trk_data_valid_i),

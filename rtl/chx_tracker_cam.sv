@@ -11,6 +11,12 @@ module chx_tracker_cam
     input logic       lookup_valid_i,
     input line_addr_t lookup_line_i,
 
+    // Resolve result applied in this cycle, whose new entries are not yet valid; only the
+    // fields that create an entry are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rsv_trk_t result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input logic         [TRK_ENTRIES-1:0] entry_valid_i,
     input line_addr_t   [TRK_ENTRIES-1:0] entry_line_i,
     input trk_kind_e    [TRK_ENTRIES-1:0] entry_kind_i,
@@ -22,9 +28,13 @@ module chx_tracker_cam
     input logic         [TRK_ENTRIES-1:0] entry_vb_valid_i,
     input vb_idx_t      [TRK_ENTRIES-1:0] entry_vb_idx_i,
     input logic         [TRK_ENTRIES-1:0] entry_writes_waiting_i,
+    input logic         [TRK_ENTRIES-1:0] entry_writes_single_i,
+    input logic         [TRK_ENTRIES-1:0] entry_completion_done_i,
+    input logic         [TRK_ENTRIES-1:0] entry_snoop_queued_i,
     input region_mode_e [TRK_ENTRIES-1:0] entry_mode_i,
 
-    output trk_match_t match_o
+    output trk_match_t match_o,
+    output logic [TRK_ENTRIES-1:0] hold_o
 );
 
   logic [TRK_ENTRIES-1:0] match_s2;
@@ -33,12 +43,22 @@ module chx_tracker_cam
   logic [WAYS-1:0] locked_q3;
   logic lookup_valid_q3;
   logic [TRK_ENTRIES-1:0] hit_vector;
+  logic request_s2;
+  logic wait_s2;
+  logic evict_s2;
 
-  // Compare the s2 line against every live entry
+  // Compare the s2 line against every live entry and the entries being created
+  assign request_s2 = result_i.request_valid && (result_i.request_line == lookup_line_i);
+  assign wait_s2 = result_i.wait_valid && (result_i.wait_line == lookup_line_i);
+  assign evict_s2 = result_i.evict_valid && (result_i.evict_line == lookup_line_i);
+
   always_comb begin
     for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
-      match_s2[entry] = lookup_valid_i && entry_valid_i[entry] &&
-          (entry_line_i[entry] == lookup_line_i);
+      match_s2[entry] = lookup_valid_i && ((entry_valid_i[entry] &&
+          (entry_line_i[entry] == lookup_line_i)) ||
+          (request_s2 && (result_i.request_idx == trk_idx_t'(entry))) ||
+          (wait_s2 && (result_i.wait_idx == trk_idx_t'(entry))) ||
+          (evict_s2 && (result_i.evict_idx == trk_idx_t'(entry))));
     end
   end
 
@@ -55,6 +75,10 @@ module chx_tracker_cam
           ))) begin
         locked_s2[entry_way_i[entry]] = 1'b1;
       end
+    end
+    if (lookup_valid_i && result_i.request_valid && result_i.request_allocated &&
+        (line_bank_set(result_i.request_line) == line_bank_set(lookup_line_i))) begin
+      locked_s2[result_i.request_way] = 1'b1;
     end
   end
 
@@ -88,10 +112,16 @@ module chx_tracker_cam
         match_o.vb_valid = match_o.vb_valid | entry_vb_valid_i[entry];
         match_o.vb_idx = match_o.vb_idx | entry_vb_idx_i[entry];
         match_o.writes_waiting = match_o.writes_waiting | entry_writes_waiting_i[entry];
+        match_o.writes_single = match_o.writes_single | entry_writes_single_i[entry];
+        match_o.completion_done = match_o.completion_done | entry_completion_done_i[entry];
+        match_o.snoop_queued = match_o.snoop_queued | entry_snoop_queued_i[entry];
         match_o.mode = region_mode_e'(match_o.mode | entry_mode_i[entry]);
       end
     end
     match_o.locked_ways = lookup_valid_q3 ? locked_q3 : '0;
   end
+
+  // Keep a matched entry until the result of its lookup is applied
+  assign hold_o = match_q3;
 
 endmodule

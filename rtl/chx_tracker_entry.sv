@@ -62,6 +62,9 @@ module chx_tracker_entry
     input op_ref_t      pick_next_i,
     input logic         wake_i,
 
+    // Matched by a lookup now in resolve, whose result is not yet applied
+    input logic hold_i,
+
     // Status for lookups
     output logic         valid_o,
     output trk_kind_e    kind_o,
@@ -74,6 +77,9 @@ module chx_tracker_entry
     output logic         vb_valid_o,
     output vb_idx_t      vb_idx_o,
     output logic         writes_waiting_o,
+    output logic         writes_single_o,
+    output logic         completion_done_o,
+    output logic         snoop_queued_o,
     output region_mode_e mode_o,
 
     // Host side status
@@ -89,6 +95,7 @@ module chx_tracker_entry
     output trk_op_kind_e op_kind_o,
     output logic         op_from_list_o,
     output logic         op_fill_read_o,
+    output logic         op_ready_now_o,
     output logic         data_held_o,
     output fill_idx_t    fill_slot_o,
     output go_state_e    fill_state_o,
@@ -175,6 +182,9 @@ module chx_tracker_entry
   logic snoop_at_head;
   logic snoop_head_ready;
   logic completion_ready;
+  logic completion_ready_q;
+  logic completion_kind;
+  logic data_ready_q;
   logic granted_now;
   logic data_arriving;
   logic data_ready;
@@ -192,8 +202,10 @@ module chx_tracker_entry
 
   // Derived state
   assign list_empty = (entry_q.appended == entry_q.popped);
+  // A loss of the shared copy counts from the cycle it is applied, so a grant taken in that cycle
+  // never sends the upgrade without its data
   assign data_expected = (entry_q.kind == TRK_READ) || (entry_q.kind == TRK_OWN) ||
-      ((entry_q.kind == TRK_UPGRADE) && entry_q.upgrade_lost);
+      ((entry_q.kind == TRK_UPGRADE) && (entry_q.upgrade_lost || upgrade_lost_i));
   assign snoop_at_head = entry_q.snoops[0].valid && (entry_q.snoops[0].position == entry_q.popped);
 
   // Choose the next operation
@@ -208,6 +220,15 @@ module chx_tracker_entry
   assign completion_ready = ((entry_q.kind == TRK_READ) || (entry_q.kind == TRK_OWN) ||
                              (entry_q.kind == TRK_UPGRADE)) && granted_now && data_ready &&
       !entry_q.completion_issued;
+
+  // An entry of a request kind has no operation but its completion
+  assign completion_kind = (entry_q.kind == TRK_READ) || (entry_q.kind == TRK_OWN) ||
+      (entry_q.kind == TRK_UPGRADE);
+
+  // The same from registered state alone, for the issue arbiter
+  assign data_ready_q = entry_q.data_here || !data_expected;
+  assign completion_ready_q = completion_kind && entry_q.granted && data_ready_q &&
+      !entry_q.completion_issued;
   assign primary_ready = entry_q.primary_replay &&
       ((entry_q.kind == TRK_WAIT) || (entry_q.kind == TRK_REPLAY));
   assign list_ready = (entry_q.kind == TRK_REPLAY) && !list_empty && !entry_q.primary_replay &&
@@ -218,7 +239,7 @@ module chx_tracker_entry
     op_from_list_o = 1'b0;
     if (snoop_head_ready) begin
       op_kind_o = TOP_SNOOP;
-    end else if (completion_ready) begin
+    end else if (completion_kind) begin
       if (entry_q.granted && entry_q.error) begin
         op_kind_o = TOP_FILL_ERR;
       end else if ((entry_q.kind == TRK_UPGRADE) && !entry_q.upgrade_lost) begin
@@ -234,9 +255,13 @@ module chx_tracker_entry
     end
   end
 
+  // A completion that a grant or data message of this cycle makes ready is offered apart from the
+  // others, so the host channel registers do not reach the issue arbiter
   assign op_ready_o = entry_q.valid && !entry_q.op_in_flight &&
-      (snoop_head_ready || completion_ready || primary_ready || list_ready);
-  assign op_fill_read_o = !snoop_head_ready && completion_ready &&
+      (snoop_head_ready || completion_ready_q || primary_ready || list_ready);
+  assign op_ready_now_o = entry_q.valid && !entry_q.op_in_flight && completion_ready &&
+      !completion_ready_q;
+  assign op_fill_read_o = !snoop_head_ready && completion_kind &&
       !(entry_q.granted && entry_q.error) && data_expected;
 
   // Free once the host transaction and every replay are over
@@ -527,7 +552,7 @@ module chx_tracker_entry
     free_at_done = entry_p.valid && done_i && !other_event && (entry_d.kind == TRK_REPLAY) &&
         !entry_d.op_in_flight && (entry_d.appended == entry_d.popped) &&
         !entry_d.snoops[0].valid && !entry_d.snoop_in_flight && !entry_d.primary_replay;
-    free_o = free_idle || free_at_done;
+    free_o = (free_idle || free_at_done) && !hold_i;
     if (free_o) begin
       entry_d.valid = 1'b0;
     end
@@ -556,6 +581,9 @@ module chx_tracker_entry
   assign vb_valid_o = entry_q.vb_valid;
   assign vb_idx_o = entry_q.vb_idx;
   assign writes_waiting_o = (entry_q.write_count != '0);
+  assign writes_single_o = (entry_q.write_count == WriteCountWidth'(1));
+  assign completion_done_o = entry_q.completion_done;
+  assign snoop_queued_o = entry_q.snoops[0].valid;
   assign mode_o = entry_q.mode;
 
   assign opcode_o = entry_q.opcode;

@@ -20,6 +20,12 @@ module chx_tracker_host
     input logic            [TRK_ENTRIES-1:0] entry_write_pull_error_i,
     input op_ref_t         [TRK_ENTRIES-1:0] entry_primary_i,
 
+    // Requests the resolve results create in this cycle
+    input logic       [BANKS-1:0] new_request_valid_i,
+    input trk_idx_t   [BANKS-1:0] new_request_idx_i,
+    input d2h_req_opcode_e [BANKS-1:0] new_request_opcode_i,
+    input line_addr_t [BANKS-1:0] new_request_line_i,
+
     // Host channel interface
     input  logic     hif_trk_rsp_valid_i,
     input  h2d_rsp_t hif_trk_rsp_i,
@@ -82,6 +88,9 @@ module chx_tracker_host
   logic request_pick_valid;
   trk_idx_t request_pick_idx;
   logic request_load;
+  logic direct_valid;
+  logic direct_bank;
+  logic direct_load;
   logic request_valid_q;
   d2h_req_t request_q;
 
@@ -224,8 +233,16 @@ module chx_tracker_host
   );
 
   assign request_load = request_pick_valid && (!request_valid_q || hif_trk_req_ready_i);
-  assign request_sent_o = request_load;
-  assign request_sent_idx_o = request_pick_idx;
+
+  // With no entry waiting to send, a request that a result creates now is sent straight from the
+  // result, a cycle before its entry could be picked
+  assign direct_valid = |new_request_valid_i;
+  assign direct_bank = !new_request_valid_i[0];
+  assign direct_load = !request_pick_valid && direct_valid &&
+      (!request_valid_q || hif_trk_req_ready_i);
+
+  assign request_sent_o = request_load || direct_load;
+  assign request_sent_idx_o = request_load ? request_pick_idx : new_request_idx_i[direct_bank];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,6 +254,11 @@ module chx_tracker_host
         request_q.opcode <= entry_opcode_i[request_pick_idx];
         request_q.cqid   <= request_pick_idx;
         request_q.line   <= entry_line_i[request_pick_idx];
+      end else if (direct_load) begin
+        request_valid_q  <= 1'b1;
+        request_q.opcode <= new_request_opcode_i[direct_bank];
+        request_q.cqid   <= new_request_idx_i[direct_bank];
+        request_q.line   <= new_request_line_i[direct_bank];
       end else if (hif_trk_req_ready_i) begin
         request_valid_q <= 1'b0;
       end

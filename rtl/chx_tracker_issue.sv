@@ -30,6 +30,10 @@ module chx_tracker_issue
     input uqid_t        [TRK_ENTRIES-1:0] snoop_uqid_i,
     input go_state_e    [TRK_ENTRIES-1:0] snoop_state_i,
 
+    // Completion made ready by this cycle's grant or data, picked when no other entry is ready
+    input logic     direct_valid_i,
+    input trk_idx_t direct_idx_i,
+
     // Wait list appends from this bank's resolve
     input logic     join_valid_i,
     input trk_idx_t join_idx_i,
@@ -67,6 +71,9 @@ module chx_tracker_issue
   logic grant_valid;
   trk_idx_t grant_idx;
   logic pick_valid;
+  logic pick_direct;
+  trk_idx_t pick_idx;
+  logic [TRK_ENTRIES-1:0] pick_onehot;
   trk_op_kind_e pick_kind;
   logic pick_from_list;
   logic room;
@@ -112,18 +119,28 @@ module chx_tracker_issue
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (request),
-      .advance_i    (pick_valid),
+      .advance_i    (pick_valid && grant_valid),
       .grant_o      (grant_onehot),
       .grant_valid_o(grant_valid),
       .grant_index_o(grant_idx)
   );
 
   // Pick one entry a cycle; a fill also needs the shared read port
-  assign pick_fill = grant_valid && fill_read_i[grant_idx];
+  assign pick_direct = !grant_valid && direct_valid_i;
+  assign pick_idx = grant_valid ? grant_idx : direct_idx_i;
+  assign pick_fill = (grant_valid || direct_valid_i) && fill_read_i[pick_idx];
   assign fill_want_o = room && pick_fill;
-  assign pick_valid = room && grant_valid && (!pick_fill || fill_grant_i);
-  assign pick_kind = kind_i[grant_idx];
-  assign pick_from_list = from_list_i[grant_idx];
+  assign pick_valid = room && (grant_valid || direct_valid_i) && (!pick_fill || fill_grant_i);
+  assign pick_kind = kind_i[pick_idx];
+  assign pick_from_list = from_list_i[pick_idx] && !pick_direct;
+
+  always_comb begin
+    pick_onehot = grant_onehot;
+    if (pick_direct) begin
+      pick_onehot = '0;
+      pick_onehot[direct_idx_i] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,10 +152,10 @@ module chx_tracker_issue
       apply_from_list_q <= 1'b0;
     end else begin
       apply_valid_q  <= pick_valid;
-      apply_onehot_q <= pick_valid ? grant_onehot : '0;
+      apply_onehot_q <= pick_valid ? pick_onehot : '0;
       apply_fill_q   <= pick_valid && pick_fill;
       if (pick_valid) begin
-        apply_idx_q <= grant_idx;
+        apply_idx_q <= pick_idx;
         apply_kind_q <= pick_kind;
         apply_from_list_q <= pick_from_list;
       end

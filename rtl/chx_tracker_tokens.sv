@@ -9,7 +9,7 @@ module chx_tracker_tokens
     input logic [TRK_ENTRIES-1:0] entry_valid_i,
     input logic [TRK_ENTRIES-1:0] entry_settle_i,
     input logic [TRK_ENTRIES-1:0] entry_release_i,
-    input logic                   entry_free_any_i,
+    input logic [TRK_ENTRIES-1:0] entry_free_i,
 
     output logic     [BANKS-1:0] trk_bank_token_valid_o,
     output trk_idx_t [BANKS-1:0] trk_bank_token_idx_o,
@@ -38,6 +38,8 @@ module chx_tracker_tokens
   logic [TRK_ENTRIES-1:0] reserved_d;
   logic [TRK_ENTRIES-1:0] taken;
   logic [TRK_ENTRIES-1:0] free_vector;
+  logic [TRK_ENTRIES-1:0] candidate_vector;
+  logic freeing;
   free_count_t free_count_q;
   free_count_t free_count_d;
   logic [2:0] filled_q;
@@ -83,17 +85,21 @@ module chx_tracker_tokens
 
   assign free_vector = ~entry_valid_i & ~reserved_q & ~offered;
 
+  // Entries that free in this cycle may be offered for the next one
+  assign candidate_vector = free_vector | (entry_free_i & ~reserved_q & ~offered);
+  assign freeing = |entry_free_i;
+
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < Half; bit_index++) begin
-      lower_reversed[bit_index] = free_vector[Half-1-bit_index];
-      upper_reversed[bit_index] = free_vector[TRK_ENTRIES-1-bit_index];
+      lower_reversed[bit_index] = candidate_vector[Half-1-bit_index];
+      upper_reversed[bit_index] = candidate_vector[TRK_ENTRIES-1-bit_index];
     end
   end
 
   chx_find_first #(
       .N(Half)
   ) u_lower_low (
-      .in_i    (free_vector[Half-1:0]),
+      .in_i    (candidate_vector[Half-1:0]),
       .found_o (low_found),
       .index_o (low_index),
       .onehot_o(candidate_onehot[0])
@@ -111,7 +117,7 @@ module chx_tracker_tokens
   chx_find_first #(
       .N(Half)
   ) u_upper_low (
-      .in_i    (free_vector[TRK_ENTRIES-1:Half]),
+      .in_i    (candidate_vector[TRK_ENTRIES-1:Half]),
       .found_o (upper_low_found),
       .index_o (upper_low_index),
       .onehot_o(candidate_onehot[2])
@@ -138,8 +144,10 @@ module chx_tracker_tokens
   end
 
   // The count lags one cycle. Entries freed in the previous cycle are free now but not yet
-  // counted, so at least one of them is added back; the estimate still never overstates.
-  assign free_estimate = free_count_q - free_count_t'(filled_q) + free_count_t'(freed_q);
+  // counted, and entries freeing now are free when the offer is seen, so at least one of each is
+  // added back; the estimate still never overstates.
+  assign free_estimate = free_count_q - free_count_t'(filled_q) + free_count_t'(freed_q) +
+      free_count_t'(freeing);
 
   // Refill empty or taken offers from the candidates in order
   always_comb begin
@@ -190,7 +198,7 @@ module chx_tracker_tokens
       filled_q <= '0;
       freed_q <= 1'b0;
     end else begin
-      freed_q <= entry_free_any_i;
+      freed_q <= freeing;
       offer_valid_q <= offer_valid_d;
       offer_idx_q <= offer_idx_d;
       reserved_q <= reserved_d;

@@ -12,6 +12,7 @@ module chx_tracker_chk
     input trk_idx_t   [      BANKS-1:0] trk_bank_evict_token_idx_o,
     input logic       [      BANKS-1:0] bank_trk_evict_token_take_i,
     input trk_match_t [      BANKS-1:0] trk_bank_match_o,
+    input rsv_trk_t   [      BANKS-1:0] bank_trk_result_i,
     input logic       [      BANKS-1:0] trk_bank_op_valid_o,
     input trk_op_t    [      BANKS-1:0] trk_bank_op_o,
     input logic       [      BANKS-1:0] bank_trk_op_ready_i,
@@ -101,6 +102,25 @@ module chx_tracker_chk
     assert property (trk_bank_match_o[bank].hit |-> entry_valid[trk_bank_match_o[bank].idx]);
     c_match_hit :
     cover property (trk_bank_match_o[bank].hit);
+
+    // Results applied now name entries that are still live
+    a_join_live :
+    assert property (bank_trk_result_i[bank].join_valid |->
+                     entry_valid[bank_trk_result_i[bank].join_idx]);
+    c_join_live :
+    cover property (bank_trk_result_i[bank].join_valid);
+
+    a_snoop_record_live :
+    assert property (bank_trk_result_i[bank].snoop_valid |->
+                     entry_valid[bank_trk_result_i[bank].snoop_trk_idx]);
+    c_snoop_record_live :
+    cover property (bank_trk_result_i[bank].snoop_valid);
+
+    a_done_live :
+    assert property (bank_trk_result_i[bank].done_valid |->
+                     entry_valid[bank_trk_result_i[bank].done_idx]);
+    c_done_live :
+    cover property (bank_trk_result_i[bank].done_valid);
   end
 
   // Host requests and write pulls hold until taken
@@ -143,6 +163,7 @@ bind chx_tracker chx_tracker_chk u_chx_tracker_chk (
     .trk_bank_evict_token_idx_o  (trk_bank_evict_token_idx_o),
     .bank_trk_evict_token_take_i (bank_trk_evict_token_take_i),
     .trk_bank_match_o            (trk_bank_match_o),
+    .bank_trk_result_i           (bank_trk_result_i),
     .trk_bank_op_valid_o         (trk_bank_op_valid_o),
     .trk_bank_op_o               (trk_bank_op_o),
     .bank_trk_op_ready_i         (bank_trk_op_ready_i),

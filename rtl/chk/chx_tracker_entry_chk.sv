@@ -24,6 +24,8 @@ module chx_tracker_entry_chk
     input logic            grant_error_i,
     input logic            data_arriving,
     input logic            free_at_done,
+    input logic            free_idle,
+    input logic            hold_i,
     input logic            op_in_flight,
     input logic            op_write,
     input logic      [6:0] write_count,
@@ -86,6 +88,14 @@ module chx_tracker_entry_chk
   c_free_at_done :
   cover property (free_at_done);
 
+  // A lookup in resolve keeps its entry until its result is applied
+  a_free_hold :
+  assert property (hold_i |-> !free_o);
+  c_free_hold :
+  cover property (hold_i && (free_idle || free_at_done));
+  c_free_hold_join :
+  cover property (hold_i && (free_idle || free_at_done) ##1 join_i);
+
   // Early views of the host answers agree with the applied ones
   a_clean_grant :
   assert property (clean_grant_now_i |-> grant_i && !grant_error_i);
@@ -123,6 +133,8 @@ bind chx_tracker_entry chx_tracker_entry_chk u_chx_tracker_entry_chk (
     .grant_error_i    (grant_error_i),
     .data_arriving    (data_arriving),
     .free_at_done     (free_at_done),
+    .free_idle        (free_idle),
+    .hold_i           (hold_i),
     .op_in_flight     (entry_q.op_in_flight),
     .op_write         (entry_q.op_write),
     .write_count      (entry_q.write_count),

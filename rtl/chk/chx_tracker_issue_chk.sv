@@ -12,7 +12,10 @@ module chx_tracker_issue_chk
     input logic pick_valid,
     input logic fill_read_valid_o,
     input logic fill_grant_i,
-    input logic fill_want_o
+    input logic fill_want_o,
+    input logic pick_direct,
+    input logic [TRK_ENTRIES-1:0] apply_onehot_q,
+    input trk_idx_t direct_idx_i
 );
 
   default clocking @(posedge clk_i);
@@ -32,6 +35,12 @@ module chx_tracker_issue_chk
   c_built_direct :
   cover property (build_valid_q && !push_valid);
 
+  // A completion made ready by this cycle's grant or data was not picked in the last cycle
+  a_direct_fresh :
+  assert property (pick_valid && pick_direct |-> !apply_onehot_q[direct_idx_i]);
+  c_direct_pick :
+  cover property (pick_valid && pick_direct);
+
   // A fill is read only with the shared port
   a_fill_port :
   assert property (fill_read_valid_o |-> $past(fill_want_o && fill_grant_i));
@@ -50,5 +59,8 @@ bind chx_tracker_issue chx_tracker_issue_chk u_chx_tracker_issue_chk (
     .pick_valid       (pick_valid),
     .fill_read_valid_o(fill_read_valid_o),
     .fill_grant_i     (fill_grant_i),
-    .fill_want_o      (fill_want_o)
+    .fill_want_o      (fill_want_o),
+    .pick_direct      (pick_direct),
+    .apply_onehot_q   (apply_onehot_q),
+    .direct_idx_i     (direct_idx_i)
 );

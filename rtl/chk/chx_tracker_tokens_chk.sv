@@ -37,7 +37,7 @@ module chx_tracker_tokens_chk
 
   default disable iff (!rst_ni);
 
-  // A reserved offer leaves at least the eviction reserve free
+  // A reserved offer leaves at least the eviction reserve free in the cycle it is seen
   a_reserve_rule :
   assert property (reserved_refill |->
                    (free_count - CountWidth'(filled_d)) >= CountWidth'(TRK_EVICT_RESERVE));
@@ -63,7 +63,7 @@ endmodule
 bind chx_tracker_tokens chx_tracker_tokens_chk u_chx_tracker_tokens_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .free_vector  (free_vector),
+    .free_vector  (candidate_vector),
     .offer_valid_q(offer_valid_q),
     .offer_valid_d(offer_valid_d),
     .offer_take   (offer_take),

@@ -19,99 +19,7 @@ module chx_tracker_tb;
   localparam int unsigned FreeLimit = 6;
 
   // ---------------------------------------------------------------- DUT
-  logic clk;
-  logic rst_n;
-  logic [BANKS-1:0] token_valid;
-  trk_idx_t [BANKS-1:0] token_idx;
-  logic [BANKS-1:0] token_take;
-  logic [BANKS-1:0] evict_token_valid;
-  trk_idx_t [BANKS-1:0] evict_token_idx;
-  logic [BANKS-1:0] evict_token_take;
-  logic [BANKS-1:0] lookup_valid;
-  line_addr_t [BANKS-1:0] lookup_line;
-  trk_match_t [BANKS-1:0] match;
-  rsv_trk_t [BANKS-1:0] result;
-  logic [BANKS-1:0] op_valid;
-  trk_op_t [BANKS-1:0] op;
-  logic [BANKS-1:0] op_ready;
-  logic rsp_valid;
-  h2d_rsp_t rsp;
-  logic data_valid;
-  trk_idx_t data_cqid;
-  fill_idx_t data_slot;
-  logic fill_read_valid;
-  fill_idx_t fill_read_slot;
-  line_data_t fill_data;
-  logic fill_free_valid;
-  fill_idx_t fill_free_slot;
-  logic req_valid;
-  d2h_req_t req;
-  logic req_ready;
-  logic evb_pull_valid;
-  vb_pull_t evb_pull;
-  logic evb_done_valid;
-  trk_idx_t evb_done_idx;
-  logic axi_pull_valid;
-  wr_pull_t axi_pull;
-  logic axi_pull_ready;
-  logic axi_done_valid;
-  trk_idx_t axi_done_idx;
-  logic grant_valid;
-  line_addr_t grant_line;
-  logic drain_active;
-  line_range_t [1:0] drain_range;
-  logic range_busy;
-  logic evict_busy;
-  violation_t vio;
-  stat_events_t stat;
-
-  chx_tracker u_dut (
-      .clk_i                       (clk),
-      .rst_ni                      (rst_n),
-      .trk_bank_token_valid_o      (token_valid),
-      .trk_bank_token_idx_o        (token_idx),
-      .bank_trk_token_take_i       (token_take),
-      .trk_bank_evict_token_valid_o(evict_token_valid),
-      .trk_bank_evict_token_idx_o  (evict_token_idx),
-      .bank_trk_evict_token_take_i (evict_token_take),
-      .bank_trk_lookup_valid_i     (lookup_valid),
-      .bank_trk_lookup_line_i      (lookup_line),
-      .trk_bank_match_o            (match),
-      .bank_trk_result_i           (result),
-      .trk_bank_op_valid_o         (op_valid),
-      .trk_bank_op_o               (op),
-      .bank_trk_op_ready_i         (op_ready),
-      .hif_trk_rsp_valid_i         (rsp_valid),
-      .hif_trk_rsp_i               (rsp),
-      .hif_trk_data_valid_i        (data_valid),
-      .hif_trk_data_cqid_i         (data_cqid),
-      .hif_trk_data_slot_i         (data_slot),
-      .trk_hif_fill_read_valid_o   (fill_read_valid),
-      .trk_hif_fill_read_slot_o    (fill_read_slot),
-      .hif_trk_fill_data_i         (fill_data),
-      .trk_hif_fill_free_valid_o   (fill_free_valid),
-      .trk_hif_fill_free_slot_o    (fill_free_slot),
-      .trk_hif_req_valid_o         (req_valid),
-      .trk_hif_req_o               (req),
-      .hif_trk_req_ready_i         (req_ready),
-      .trk_evb_pull_valid_o        (evb_pull_valid),
-      .trk_evb_pull_o              (evb_pull),
-      .evb_trk_done_valid_i        (evb_done_valid),
-      .evb_trk_done_idx_i          (evb_done_idx),
-      .trk_axi_pull_valid_o        (axi_pull_valid),
-      .trk_axi_pull_o              (axi_pull),
-      .axi_trk_pull_ready_i        (axi_pull_ready),
-      .axi_trk_pull_done_valid_i   (axi_done_valid),
-      .axi_trk_pull_done_idx_i     (axi_done_idx),
-      .trk_snp_grant_valid_o       (grant_valid),
-      .trk_snp_grant_line_o        (grant_line),
-      .ctl_trk_drain_active_i      (drain_active),
-      .ctl_trk_drain_range_i       (drain_range),
-      .trk_ctl_range_busy_o        (range_busy),
-      .trk_ctl_evict_busy_o        (evict_busy),
-      .trk_ctl_vio_o               (vio),
-      .trk_ctl_stat_o              (stat)
-  );
+  `include "chx_tracker_dut.svh"
 
   // Picks of each bank, seen in the cycle they are made
   logic [BANKS-1:0] pick_valid;
@@ -120,7 +28,7 @@ module chx_tracker_tb;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_pick
     assign pick_valid[bank] = u_dut.g_bank[bank].u_issue.pick_valid;
-    assign pick_idx[bank]   = u_dut.g_bank[bank].u_issue.grant_idx;
+    assign pick_idx[bank]   = u_dut.g_bank[bank].u_issue.pick_idx;
     assign pick_kind[bank]  = u_dut.g_bank[bank].u_issue.pick_kind;
   end
 
@@ -1330,9 +1238,9 @@ module chx_tracker_tb;
     int candidates[$];
     bit found_is_candidate = 1'b0;
     for (int unsigned index = 0; index < TRK_ENTRIES; index++) begin
+      // Entries made by the previous resolve are in the compare too, which saw their result
       if (entries[index].live && !entries[index].freed && (entries[index].line == stage.line)) begin
-        // Entries made by the previous resolve are covered by the bypass
-        if (entries[index].created != cycle - 1) candidates.push_back(index);
+        candidates.push_back(index);
       end
     end
     foreach (candidates[position]) begin

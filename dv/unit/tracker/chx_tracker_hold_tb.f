@@ -1,0 +1,2 @@
+-f dv/unit/tracker/chx_tracker_dut.f
+dv/unit/tracker/chx_tracker_hold_tb.sv
