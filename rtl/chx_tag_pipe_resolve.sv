@@ -91,25 +91,18 @@ module chx_tag_pipe_resolve
   way_state_e                       hit_state;
   tag_t                             way_tag                    [WAYS];
 
-  // Previous resolve, for the same-line bypass
-  logic                             bypass_request_valid_q;
-  line_addr_t                       bypass_request_line_q;
-  trk_idx_t                         bypass_request_idx_q;
-  trk_kind_e                        bypass_request_kind_q;
-  logic                             bypass_request_allocated_q;
-  way_idx_t                         bypass_request_way_q;
-  region_mode_e                     bypass_request_mode_q;
-  logic                             bypass_request_write_q;
-  logic                             bypass_evict_valid_q;
-  line_addr_t                       bypass_evict_line_q;
-  trk_idx_t                         bypass_evict_idx_q;
-  logic                             bypass_evict_vb_valid_q;
-  vb_idx_t                          bypass_evict_vb_idx_q;
-  logic                             bypass_wait_valid_q;
-  line_addr_t                       bypass_wait_line_q;
-  trk_idx_t                         bypass_wait_idx_q;
-  region_mode_e                     bypass_wait_mode_q;
-  logic                             bypass_wait_write_q;
+  // Result register and what the bypass needs beside it
+  rsv_trk_t                         result;
+  rsv_trk_t                         result_q;
+  logic                             evict_take;
+  logic                             evict_take_q;
+  trk_op_kind_e                     done_kind_q;
+  logic                             done_write_q;
+  logic                             evict_token_valid;
+  logic                             bypass_request;
+  logic                             bypass_evict;
+  logic                             bypass_wait;
+  logic                             bypass_entry;
   trk_match_t                       match;
   logic                             live;
 
@@ -254,44 +247,93 @@ module chx_tag_pipe_resolve
 
   assign hit_state = state_i[hit_way];
 
-  // Tracker match with the bypass, own entry masked
+  // Tracker match with the result still in the register, own entry masked
+  assign bypass_request = result_q.request_valid && (result_q.request_line == line);
+  assign bypass_evict = result_q.evict_valid && (result_q.evict_line == line);
+  assign bypass_wait = result_q.wait_valid && (result_q.wait_line == line);
+  assign bypass_entry = trk_match_i.hit && !bypass_request && !bypass_evict && !bypass_wait;
+
   always_comb begin
     match = trk_match_i;
-    if (bypass_request_valid_q && (bypass_request_line_q == line)) begin
-      match.hit            = 1'b1;
-      match.idx            = bypass_request_idx_q;
-      match.kind           = bypass_request_kind_q;
-      match.granted        = 1'b0;
-      match.grant_state    = GO_I;
-      match.data_here      = 1'b0;
-      match.allocated      = bypass_request_allocated_q;
-      match.way            = bypass_request_way_q;
-      match.vb_valid       = 1'b0;
-      match.writes_waiting = bypass_request_write_q;
-      match.mode           = bypass_request_mode_q;
-    end else if (bypass_evict_valid_q && (bypass_evict_line_q == line)) begin
-      match.hit            = 1'b1;
-      match.idx            = bypass_evict_idx_q;
-      match.kind           = TRK_EVICT;
-      match.granted        = 1'b0;
-      match.grant_state    = GO_I;
-      match.data_here      = 1'b0;
-      match.allocated      = 1'b0;
-      match.vb_valid       = bypass_evict_vb_valid_q;
-      match.vb_idx         = bypass_evict_vb_idx_q;
-      match.writes_waiting = 1'b0;
-    end else if (bypass_wait_valid_q && (bypass_wait_line_q == line)) begin
-      match.hit            = 1'b1;
-      match.idx            = bypass_wait_idx_q;
-      match.kind           = TRK_WAIT;
-      match.granted        = 1'b0;
-      match.grant_state    = GO_I;
-      match.data_here      = 1'b0;
-      match.allocated      = 1'b0;
-      match.vb_valid       = 1'b0;
-      match.writes_waiting = bypass_wait_write_q;
-      match.mode           = bypass_wait_mode_q;
+
+    // Entry created by the previous resolve
+    if (bypass_request) begin
+      match.hit             = 1'b1;
+      match.idx             = result_q.request_idx;
+      match.kind            = request_kind(result_q.request_opcode);
+      match.granted         = 1'b0;
+      match.grant_state     = GO_I;
+      match.data_here       = 1'b0;
+      match.allocated       = result_q.request_allocated;
+      match.way             = result_q.request_way;
+      match.vb_valid        = 1'b0;
+      match.writes_waiting  = result_q.request_op.is_write;
+      match.writes_single   = result_q.request_op.is_write;
+      match.completion_done = 1'b0;
+      match.snoop_queued    = 1'b0;
+      match.mode            = result_q.request_mode;
+    end else if (bypass_evict) begin
+      match.hit             = 1'b1;
+      match.idx             = result_q.evict_idx;
+      match.kind            = TRK_EVICT;
+      match.granted         = 1'b0;
+      match.grant_state     = GO_I;
+      match.data_here       = 1'b0;
+      match.allocated       = 1'b0;
+      match.vb_valid        = result_q.evict_vb_valid;
+      match.vb_idx          = result_q.evict_vb_idx;
+      match.writes_waiting  = 1'b0;
+      match.writes_single   = 1'b0;
+      match.completion_done = 1'b0;
+      match.snoop_queued    = 1'b0;
+    end else if (bypass_wait) begin
+      match.hit             = 1'b1;
+      match.idx             = result_q.wait_idx;
+      match.kind            = TRK_WAIT;
+      match.granted         = 1'b0;
+      match.grant_state     = GO_I;
+      match.data_here       = 1'b0;
+      match.allocated       = 1'b0;
+      match.vb_valid        = 1'b0;
+      match.writes_waiting  = result_q.wait_op.is_write;
+      match.writes_single   = result_q.wait_op.is_write;
+      match.completion_done = 1'b0;
+      match.snoop_queued    = 1'b0;
+      match.mode            = result_q.wait_mode;
     end
+
+    // Join, done or snoop record on the matched entry
+    if (bypass_entry && result_q.join_valid && (result_q.join_idx == trk_match_i.idx) &&
+        result_q.join_op.is_write) begin
+      match.writes_waiting = 1'b1;
+      match.writes_single  = !trk_match_i.writes_waiting;
+    end
+    if (bypass_entry && result_q.done_valid && (result_q.done_idx == trk_match_i.idx)) begin
+      case (done_kind_q)
+        TOP_FILL, TOP_FILL_ERR, TOP_GRANT: begin
+          match.kind            = TRK_REPLAY;
+          match.completion_done = 1'b1;
+          match.data_here       = !trk_match_i.snoop_queued;
+        end
+        TOP_SNOOP: begin
+          match.data_here = trk_match_i.completion_done && !trk_match_i.snoop_queued;
+        end
+        default: begin
+          if (trk_match_i.kind == TRK_WAIT) begin
+            match.kind = TRK_REPLAY;
+          end
+        end
+      endcase
+      if (done_write_q && trk_match_i.writes_single) begin
+        match.writes_waiting = 1'b0;
+        match.writes_single  = 1'b0;
+      end
+    end
+    if (bypass_entry && result_q.snoop_valid && (result_q.snoop_trk_idx == trk_match_i.idx)) begin
+      match.grant_state = result_q.snoop_state;
+      match.data_here   = 1'b0;
+    end
+
     if (op_walk_i || (op_tracker_i && (match.idx == tracker_op_i.idx))) begin
       match.hit = 1'b0;
     end
@@ -322,7 +364,9 @@ module chx_tag_pipe_resolve
   assign evict_state = state_i[evict_way];
   assign evict_line = {way_tag[evict_way], set, BANK[0]};
   assign evict_plan = plan_evict(evict_state, cfg_i.clean_policy);
-  assign evict_ready = (!evict_plan.message || evict_token_valid_i) &&
+  // The tracker replaces a taken offer one cycle late, so skip it in the cycle after the take
+  assign evict_token_valid = evict_token_valid_i && !evict_take_q;
+  assign evict_ready = (!evict_plan.message || evict_token_valid) &&
       (!evict_plan.data || vb_token_valid_i);
 
   // Accelerator operation fields
@@ -533,68 +577,68 @@ module chx_tag_pipe_resolve
 
   // Tracker result
   always_comb begin
-    result_o = '0;
+    result = '0;
     if (op_valid_i) begin
       if (access_new && (do_join || do_read || do_write)) begin
-        result_o.release_valid = 1'b1;
-        result_o.release_idx   = token_idx_i;
+        result.release_valid = 1'b1;
+        result.release_idx   = token_idx_i;
       end
       if (do_join) begin
-        result_o.join_valid = 1'b1;
-        result_o.join_idx   = match.idx;
-        result_o.join_op    = access_ref;
-        result_o.join_mode  = access_mode;
+        result.join_valid = 1'b1;
+        result.join_idx   = match.idx;
+        result.join_op    = access_ref;
+        result.join_mode  = access_mode;
       end
       if (do_upgrade || do_allocate || do_uncached) begin
-        result_o.request_valid     = 1'b1;
-        result_o.request_idx       = access_entry;
-        result_o.request_opcode    = request_opcode;
-        result_o.request_line      = line;
-        result_o.request_op        = access_ref;
-        result_o.request_mode      = access_mode;
-        result_o.request_allocated = do_upgrade || do_allocate;
-        result_o.request_way       = do_upgrade ? hit_way : victim_way;
+        result.request_valid     = 1'b1;
+        result.request_idx       = access_entry;
+        result.request_opcode    = request_opcode;
+        result.request_line      = line;
+        result.request_op        = access_ref;
+        result.request_mode      = access_mode;
+        result.request_allocated = do_upgrade || do_allocate;
+        result.request_way       = do_upgrade ? hit_way : victim_way;
       end
       if (do_wait) begin
-        result_o.wait_valid = 1'b1;
-        result_o.wait_idx   = access_entry;
-        result_o.wait_op    = access_ref;
-        result_o.wait_line  = line;
-        result_o.wait_mode  = access_mode;
+        result.wait_valid = 1'b1;
+        result.wait_idx   = access_entry;
+        result.wait_op    = access_ref;
+        result.wait_line  = line;
+        result.wait_mode  = access_mode;
       end
       if (do_evict) begin
-        result_o.evict_valid    = 1'b1;
-        result_o.evict_idx      = evict_token_idx_i;
-        result_o.evict_opcode   = evict_plan.opcode;
-        result_o.evict_line     = evict_line;
-        result_o.evict_vb_valid = evict_plan.data;
-        result_o.evict_vb_idx   = vb_token_idx_i;
+        result.evict_valid    = 1'b1;
+        result.evict_idx      = evict_token_idx_i;
+        result.evict_opcode   = evict_plan.opcode;
+        result.evict_line     = evict_line;
+        result.evict_vb_valid = evict_plan.data;
+        result.evict_vb_idx   = vb_token_idx_i;
       end
       if (op_tracker_i && !(access && !do_read && !do_write && !do_join)) begin
-        result_o.done_valid = 1'b1;
-        result_o.done_idx   = tracker_op_i.idx;
+        result.done_valid = 1'b1;
+        result.done_idx   = tracker_op_i.idx;
       end
       if (op_snoop_i && snoop_record) begin
-        result_o.snoop_valid   = 1'b1;
-        result_o.snoop_trk_idx = match.idx;
-        result_o.snoop_idx     = snoop_op_i.idx;
-        result_o.snoop_opcode  = snoop_op_i.opcode;
-        result_o.snoop_uqid    = snoop_op_i.uqid;
-        result_o.snoop_data    = snoop_record_data;
-        result_o.snoop_state   = snoop_record_state;
+        result.snoop_valid   = 1'b1;
+        result.snoop_trk_idx = match.idx;
+        result.snoop_idx     = snoop_op_i.idx;
+        result.snoop_opcode  = snoop_op_i.opcode;
+        result.snoop_uqid    = snoop_op_i.uqid;
+        result.snoop_data    = snoop_record_data;
+        result.snoop_state   = snoop_record_state;
       end
       if (op_snoop_i && snoop_upgrade_lost && match.hit) begin
-        result_o.upgrade_lost_valid = 1'b1;
-        result_o.upgrade_lost_idx   = match.idx;
+        result.upgrade_lost_valid = 1'b1;
+        result.upgrade_lost_idx   = match.idx;
       end
       if (snoop_takes_upgrade) begin
-        result_o.upgrade_lost_valid = 1'b1;
-        result_o.upgrade_lost_idx   = tracker_op_i.idx;
+        result.upgrade_lost_valid = 1'b1;
+        result.upgrade_lost_idx   = tracker_op_i.idx;
       end
     end
   end
 
-  assign evict_token_take_o = do_evict;
+  assign evict_take = do_evict;
 
   // Eviction engine
   assign evb_alloc_valid_o = do_evict && evict_plan.data;
@@ -716,41 +760,25 @@ module chx_tag_pipe_resolve
     end
   end
 
-  // Remember what this resolve created
+  // Result register, applied by the tracker at the end of s4
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_request_valid_q <= 1'b0;
-      bypass_evict_valid_q   <= 1'b0;
-      bypass_wait_valid_q    <= 1'b0;
+      result_q     <= '0;
+      evict_take_q <= 1'b0;
+      done_kind_q  <= TOP_FILL;
+      done_write_q <= 1'b0;
     end else begin
-      bypass_request_valid_q <= result_o.request_valid;
-      bypass_evict_valid_q   <= result_o.evict_valid;
-      bypass_wait_valid_q    <= result_o.wait_valid;
+      result_q     <= result;
+      evict_take_q <= evict_take;
+      if (result.done_valid) begin
+        done_kind_q  <= tracker_kind;
+        done_write_q <= tracker_op_i.primary_valid && tracker_op_i.primary.is_write &&
+            (tracker_kind != TOP_GRANT) && (tracker_kind != TOP_SNOOP);
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (result_o.request_valid) begin
-      bypass_request_line_q      <= result_o.request_line;
-      bypass_request_idx_q       <= result_o.request_idx;
-      bypass_request_kind_q      <= request_kind(result_o.request_opcode);
-      bypass_request_allocated_q <= result_o.request_allocated;
-      bypass_request_way_q       <= result_o.request_way;
-      bypass_request_mode_q      <= result_o.request_mode;
-      bypass_request_write_q     <= result_o.request_op.is_write;
-    end
-    if (result_o.evict_valid) begin
-      bypass_evict_line_q     <= result_o.evict_line;
-      bypass_evict_idx_q      <= result_o.evict_idx;
-      bypass_evict_vb_valid_q <= result_o.evict_vb_valid;
-      bypass_evict_vb_idx_q   <= result_o.evict_vb_idx;
-    end
-    if (result_o.wait_valid) begin
-      bypass_wait_line_q  <= result_o.wait_line;
-      bypass_wait_idx_q   <= result_o.wait_idx;
-      bypass_wait_mode_q  <= result_o.wait_mode;
-      bypass_wait_write_q <= result_o.wait_op.is_write;
-    end
-  end
+  assign result_o = result_q;
+  assign evict_token_take_o = evict_take_q;
 
 endmodule

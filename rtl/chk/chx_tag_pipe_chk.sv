@@ -59,6 +59,12 @@ module chx_tag_pipe_chk
     input rsv_trk_t                       bank_trk_result_o,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                           valid_q3,
+    input trk_match_t                     trk_bank_match_i,
+    input trk_match_t                     resolve_match,
+    input rsv_trk_t                       registered_result,
+    input trk_op_kind_e                   done_kind,
+    input logic                           resolve_snoop,
+    input snp_result_t                    bank_snp_result_o,
     input logic                           grant_any,
     input logic                           grant_may_merge,
     input logic       [   DATA_ROW_W-1:0] grant_row,
@@ -75,6 +81,9 @@ module chx_tag_pipe_chk
 );
 
   logic grant_snoop;
+  logic bypass_snoop;
+  logic bypass_join;
+  logic bypass_done;
   logic grant_tracker;
   logic grant_walk;
   logic grant_read;
@@ -92,6 +101,17 @@ module chx_tag_pipe_chk
   assign write_class_tracker = trk_bank_op_i.primary_valid && trk_bank_op_i.primary.is_write &&
       (trk_bank_op_i.mode == MODE_WB) &&
       ((trk_bank_op_i.kind == TOP_FILL) || (trk_bank_op_i.kind == TOP_REPLAY));
+
+  // Previous result naming the entry that the CAM matched
+  assign bypass_snoop = valid_q3 && trk_bank_match_i.hit && registered_result.snoop_valid &&
+      (registered_result.snoop_trk_idx == trk_bank_match_i.idx) && resolve_match.hit &&
+      (resolve_match.idx == trk_bank_match_i.idx);
+  assign bypass_join = valid_q3 && trk_bank_match_i.hit && registered_result.join_valid &&
+      (registered_result.join_idx == trk_bank_match_i.idx) && resolve_match.hit &&
+      (resolve_match.idx == trk_bank_match_i.idx);
+  assign bypass_done = valid_q3 && trk_bank_match_i.hit && registered_result.done_valid &&
+      (registered_result.done_idx == trk_bank_match_i.idx) && resolve_match.hit &&
+      (resolve_match.idx == trk_bank_match_i.idx);
 
   default clocking @(posedge clk_i);
   endclocking
@@ -164,18 +184,19 @@ module chx_tag_pipe_chk
   c_snoop_result_source :
   cover property (bank_snp_result_valid_o);
 
-  // Every tracker operation comes back in its resolve
+  // Every tracker operation comes back from the result register
   a_tracker_answer :
-  assert property (grant_tracker |-> ##2 (bank_trk_result_o.done_valid ||
+  assert property (grant_tracker |-> ##3 (bank_trk_result_o.done_valid ||
                                           bank_trk_result_o.request_valid ||
                                           bank_trk_result_o.wait_valid));
   c_tracker_answer :
-  cover property (grant_tracker ##2 bank_trk_result_o.request_valid);
+  cover property (grant_tracker ##3 bank_trk_result_o.request_valid);
 
   a_result_has_op :
   assert property ((bank_trk_result_o.release_valid || bank_trk_result_o.join_valid ||
                     bank_trk_result_o.request_valid || bank_trk_result_o.wait_valid ||
-                    bank_trk_result_o.done_valid || bank_trk_result_o.snoop_valid) |-> valid_q3);
+                    bank_trk_result_o.done_valid || bank_trk_result_o.snoop_valid) |->
+                   $past(valid_q3));
   c_result_has_op :
   cover property (bank_trk_result_o.join_valid);
 
@@ -185,7 +206,7 @@ module chx_tag_pipe_chk
   cover property (bank_trk_result_o.request_valid && bank_trk_result_o.evict_valid);
 
   a_result_known :
-  assert property (valid_q3 |-> !$isunknown(
+  assert property (valid_q3 |=> !$isunknown(
       {
         bank_trk_result_o.release_valid,
         bank_trk_result_o.join_valid,
@@ -200,6 +221,43 @@ module chx_tag_pipe_chk
   c_result_known :
   cover property (valid_q3 && bank_trk_result_o.wait_valid);
 
+  // The resolve after a result sees the entry as that result leaves it
+  a_bypass_snoop_state :
+  assert property (bypass_snoop |-> (resolve_match.grant_state == registered_result.snoop_state) &&
+                                    !resolve_match.data_here);
+  c_bypass_snoop_state :
+  cover property (bypass_snoop && resolve_snoop);
+
+  a_snoop_after_invalidation :
+  assert property (bypass_snoop && resolve_snoop &&
+                   (registered_result.snoop_state == GO_I) |=>
+                   bank_snp_result_valid_o && (bank_snp_result_o.opcode == RSP_I_HIT_I) &&
+                   (bank_snp_result_o.data_src == SNP_DATA_NONE));
+  c_snoop_after_invalidation :
+  cover property (bypass_snoop && resolve_snoop && (registered_result.snoop_state == GO_I) &&
+                  registered_result.snoop_data);
+
+  a_bypass_join_write :
+  assert property (bypass_join && registered_result.join_op.is_write |->
+                   resolve_match.writes_waiting);
+  c_bypass_join :
+  cover property (bypass_join && resolve_snoop);
+
+  a_bypass_fill_done :
+  assert property (bypass_done && (done_kind == TOP_FILL) |-> (resolve_match.kind == TRK_REPLAY) &&
+                                                           resolve_match.completion_done);
+  c_bypass_fill_done :
+  cover property (bypass_done && (done_kind == TOP_FILL) && resolve_match.hit);
+
+  c_bypass_created :
+  cover property (valid_q3 && resolve_match.hit && !trk_bank_match_i.hit);
+
+  // A taken eviction offer is not used again while the tracker still shows it
+  a_evict_offer_once :
+  assert property (bank_trk_evict_token_take_o |=> !bank_trk_evict_token_take_o);
+  c_evict_offer_skipped :
+  cover property (bank_trk_evict_token_take_o && valid_q3 && registered_result.wait_valid);
+
   a_lookup_known :
   assert property (bank_trk_lookup_valid_o |-> !$isunknown(bank_trk_lookup_line_o));
   c_lookup :
@@ -207,15 +265,19 @@ module chx_tag_pipe_chk
 
   // Eviction resources only when offered
   a_evict_token :
-  assert property (bank_trk_evict_token_take_o |-> trk_bank_evict_token_valid_i &&
+  assert property (bank_trk_evict_token_take_o |-> $past(trk_bank_evict_token_valid_i) &&
                                                    bank_trk_result_o.evict_valid);
   c_evict_token :
   cover property (bank_trk_evict_token_take_o);
 
   a_vb_token :
   assert property (bank_evb_alloc_valid_o |-> evb_bank_token_valid_i &&
-                                              (bank_evb_alloc_o.idx == evb_bank_token_idx_i) &&
-                                              bank_trk_evict_token_take_o);
+                                              (bank_evb_alloc_o.idx == evb_bank_token_idx_i));
+  c_vb_token_take :
+  cover property (bank_evb_alloc_valid_o ##1 bank_trk_evict_token_take_o);
+
+  a_vb_token_take :
+  assert property (bank_evb_alloc_valid_o |=> bank_trk_evict_token_take_o);
   c_vb_token :
   cover property (bank_evb_alloc_valid_o && bank_evb_alloc_o.dirty);
 
@@ -306,6 +368,12 @@ bind chx_tag_pipe chx_tag_pipe_chk u_chx_tag_pipe_chk (
     .bank_trk_lookup_line_o      (bank_trk_lookup_line_o),
     .bank_trk_result_o           (bank_trk_result_o),
     .valid_q3                    (valid_q3),
+    .trk_bank_match_i            (trk_bank_match_i),
+    .resolve_match               (u_resolve.match),
+    .registered_result           (bank_trk_result_o),
+    .done_kind                   (u_resolve.done_kind_q),
+    .resolve_snoop               (stage_q3.snoop),
+    .bank_snp_result_o           (bank_snp_result_o),
     .grant_any                   (grant_any),
     .grant_may_merge             (grant_may_merge),
     .grant_row                   (grant_row),

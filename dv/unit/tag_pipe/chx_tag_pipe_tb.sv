@@ -96,128 +96,9 @@ module chx_tag_pipe_tb;
   } vb_entry_t;
 
   // Clock, reset and the unit
-  logic clk;
-  logic rst_n;
-
-  cfg_t cfg;
-  logic axi_bank_rd_valid;
-  line_op_t axi_bank_rd_op;
-  logic bank_axi_rd_ready;
-  logic axi_bank_wr_valid;
-  line_op_t axi_bank_wr_op;
-  logic bank_axi_wr_ready;
-  logic bank_axi_wdb_req;
-  slot_t bank_axi_wdb_slot;
-  logic axi_bank_wdb_gnt;
-  wdb_word_t axi_bank_wdb_data;
-  logic bank_axi_rdb_valid;
-  rdb_write_t bank_axi_rdb;
-  logic bank_axi_wr_done_valid;
-  wr_done_t bank_axi_wr_done;
-  logic snp_bank_valid;
-  snp_op_t snp_bank_op;
-  logic bank_snp_ready;
-  logic bank_snp_result_valid;
-  snp_result_t bank_snp_result;
-  logic bank_hif_snp_data_valid;
-  snp_data_t bank_hif_snp_data;
-  logic hif_bank_snp_data_ready;
-  logic trk_bank_token_valid;
-  trk_idx_t trk_bank_token_idx;
-  logic bank_trk_token_take;
-  logic trk_bank_evict_token_valid;
-  trk_idx_t trk_bank_evict_token_idx;
-  logic bank_trk_evict_token_take;
-  logic bank_trk_lookup_valid;
-  line_addr_t bank_trk_lookup_line;
-  trk_match_t trk_bank_match;
-  rsv_trk_t bank_trk_result;
-  logic trk_bank_op_valid;
-  trk_op_t trk_bank_op;
-  logic bank_trk_op_ready;
-  logic evb_bank_token_valid;
-  vb_idx_t evb_bank_token_idx;
-  logic bank_evb_alloc_valid;
-  vb_alloc_t bank_evb_alloc;
-  logic bank_evb_data_valid;
-  vb_data_t bank_evb_data;
-  logic bank_evb_snoop_valid;
-  vb_snoop_t bank_evb_snoop;
-  logic [VB_ENTRIES-1:0] evb_bank_dirty;
-  logic [VB_ENTRIES-1:0] evb_bank_stale;
-  dat_cmd_t bank_dat_cmd;
-  line_data_t dat_bank_rd_data;
-  logic ctl_bank_walk_valid;
-  walk_op_t ctl_bank_walk;
-  line_range_t [1:0] ctl_bank_walk_range;
-  logic bank_ctl_walk_ready;
-  logic bank_ctl_walk_done_valid;
-  logic bank_ctl_walk_retry;
-  stat_events_t bank_ctl_stat;
+  `include "chx_tag_pipe_dut.svh"
 
   logic wdb_grant_enable;
-
-  chx_tag_pipe #(
-      .BANK(BANK)
-  ) u_dut (
-      .clk_i                       (clk),
-      .rst_ni                      (rst_n),
-      .cfg_i                       (cfg),
-      .axi_bank_rd_valid_i         (axi_bank_rd_valid),
-      .axi_bank_rd_op_i            (axi_bank_rd_op),
-      .bank_axi_rd_ready_o         (bank_axi_rd_ready),
-      .axi_bank_wr_valid_i         (axi_bank_wr_valid),
-      .axi_bank_wr_op_i            (axi_bank_wr_op),
-      .bank_axi_wr_ready_o         (bank_axi_wr_ready),
-      .bank_axi_wdb_req_o          (bank_axi_wdb_req),
-      .bank_axi_wdb_slot_o         (bank_axi_wdb_slot),
-      .axi_bank_wdb_gnt_i          (axi_bank_wdb_gnt),
-      .axi_bank_wdb_data_i         (axi_bank_wdb_data),
-      .bank_axi_rdb_valid_o        (bank_axi_rdb_valid),
-      .bank_axi_rdb_o              (bank_axi_rdb),
-      .bank_axi_wr_done_valid_o    (bank_axi_wr_done_valid),
-      .bank_axi_wr_done_o          (bank_axi_wr_done),
-      .snp_bank_valid_i            (snp_bank_valid),
-      .snp_bank_op_i               (snp_bank_op),
-      .bank_snp_ready_o            (bank_snp_ready),
-      .bank_snp_result_valid_o     (bank_snp_result_valid),
-      .bank_snp_result_o           (bank_snp_result),
-      .bank_hif_snp_data_valid_o   (bank_hif_snp_data_valid),
-      .bank_hif_snp_data_o         (bank_hif_snp_data),
-      .hif_bank_snp_data_ready_i   (hif_bank_snp_data_ready),
-      .trk_bank_token_valid_i      (trk_bank_token_valid),
-      .trk_bank_token_idx_i        (trk_bank_token_idx),
-      .bank_trk_token_take_o       (bank_trk_token_take),
-      .trk_bank_evict_token_valid_i(trk_bank_evict_token_valid),
-      .trk_bank_evict_token_idx_i  (trk_bank_evict_token_idx),
-      .bank_trk_evict_token_take_o (bank_trk_evict_token_take),
-      .bank_trk_lookup_valid_o     (bank_trk_lookup_valid),
-      .bank_trk_lookup_line_o      (bank_trk_lookup_line),
-      .trk_bank_match_i            (trk_bank_match),
-      .bank_trk_result_o           (bank_trk_result),
-      .trk_bank_op_valid_i         (trk_bank_op_valid),
-      .trk_bank_op_i               (trk_bank_op),
-      .bank_trk_op_ready_o         (bank_trk_op_ready),
-      .evb_bank_token_valid_i      (evb_bank_token_valid),
-      .evb_bank_token_idx_i        (evb_bank_token_idx),
-      .bank_evb_alloc_valid_o      (bank_evb_alloc_valid),
-      .bank_evb_alloc_o            (bank_evb_alloc),
-      .bank_evb_data_valid_o       (bank_evb_data_valid),
-      .bank_evb_data_o             (bank_evb_data),
-      .bank_evb_snoop_valid_o      (bank_evb_snoop_valid),
-      .bank_evb_snoop_o            (bank_evb_snoop),
-      .evb_bank_dirty_i            (evb_bank_dirty),
-      .evb_bank_stale_i            (evb_bank_stale),
-      .bank_dat_cmd_o              (bank_dat_cmd),
-      .dat_bank_rd_data_i          (dat_bank_rd_data),
-      .ctl_bank_walk_valid_i       (ctl_bank_walk_valid),
-      .ctl_bank_walk_i             (ctl_bank_walk),
-      .ctl_bank_walk_range_i       (ctl_bank_walk_range),
-      .bank_ctl_walk_ready_o       (bank_ctl_walk_ready),
-      .bank_ctl_walk_done_valid_o  (bank_ctl_walk_done_valid),
-      .bank_ctl_walk_retry_o       (bank_ctl_walk_retry),
-      .bank_ctl_stat_o             (bank_ctl_stat)
-  );
 
   chx_data_array u_data_array (
       .clk_i             (clk),
@@ -318,7 +199,13 @@ module chx_tag_pipe_tb;
   pipe_op_t pipe_s2;
   pipe_op_t pipe_s3;
   int cam_entry_s2;
+  int cam_entry_s3;
   logic [WAYS-1:0] locked_s2;
+
+  // Result of the previous resolve, now in the unit's result register
+  rsv_trk_t expected_registered;
+  string expected_registered_what;
+  bit evict_offer_usable;
   rdb_expect_t rdb_expected[$];
   wr_done_t wr_done_expected[$];
   snp_result_t snoop_result_expected[$];
@@ -494,18 +381,23 @@ module chx_tag_pipe_tb;
     return count;
   endfunction
 
-  function automatic bit writes_waiting(int index);
+  function automatic int writes_counted(int index);
+    int count = 0;
     if (entry[index].op_in_flight && entry[index].in_flight.kind == TOP_REPLAY &&
         entry[index].in_flight.primary.is_write)
-      return 1;
+      count++;
     if (entry[index].primary.is_write && !entry[index].completion_done &&
         (entry[index].kind == TRK_OWN || entry[index].kind == TRK_UPGRADE))
-      return 1;
+      count++;
     for (int position = 0; position < entry_list[index].size(); position++) begin
       if (!entry_list[index][position].is_snoop && entry_list[index][position].op.is_write)
-        return 1;
+        count++;
     end
-    return 0;
+    return count;
+  endfunction
+
+  function automatic bit writes_waiting(int index);
+    return writes_counted(index) != 0;
   endfunction
 
   function automatic trk_match_t entry_match(int index);
@@ -523,6 +415,10 @@ module chx_tag_pipe_tb;
     match.vb_valid = entry[index].vb_valid;
     match.vb_idx = entry[index].vb_idx;
     match.writes_waiting = writes_waiting(index);
+    match.writes_single = writes_counted(index) == 1;
+    match.completion_done = entry[index].completion_done;
+    match.snoop_queued = (entry[index].kept_snoops - int'(entry[index].op_in_flight &&
+                                                         entry[index].in_flight.kind == TOP_SNOOP)) > 0;
     match.mode = entry[index].mode;
     return match;
   endfunction
@@ -656,7 +552,10 @@ module chx_tag_pipe_tb;
     pipe_s2 = empty_op();
     pipe_s3 = empty_op();
     cam_entry_s2 = -1;
+    cam_entry_s3 = -1;
     locked_s2 = '0;
+    expected_registered = '0;
+    expected_registered_what = "";
     rdb_expected.delete();
     wr_done_expected.delete();
     snoop_result_expected.delete();
@@ -885,20 +784,20 @@ module chx_tag_pipe_tb;
         if (!locked[way] && stable(ref_state[set][way])) begin
           any_valid = 1;
           victim_plan(ref_state[set][way], message, opcode, data);
-          if ((message && !trk_bank_evict_token_valid) || (data && !evb_bank_token_valid)) begin
+          if ((message && !evict_offer_usable) || (data && !evb_bank_token_valid)) begin
             missing = 1;
           end
         end
       end
-      if (bank_trk_result.request_valid && bank_trk_result.request_allocated) begin
+      if (u_dut.u_resolve.result.request_valid && u_dut.u_resolve.result.request_allocated) begin
         int victim;
-        victim = int'(bank_trk_result.request_way);
+        victim = int'(u_dut.u_resolve.result.request_way);
         if (locked[victim]) fail("victim is a locked way");
         if (any_free && ref_state[set][victim] != WAY_I)
           fail("victim is valid while an invalid way is free");
         if (!any_free && !stable(ref_state[set][victim])) fail("victim is not a settled way");
         victim_plan(ref_state[set][victim], message, opcode, data);
-        if ((message && !trk_bank_evict_token_valid) || (data && !evb_bank_token_valid)) begin
+        if ((message && !evict_offer_usable) || (data && !evb_bank_token_valid)) begin
           fail("victim taken without its tracker or victim buffer entry");
         end
         expect_victim(set, way_idx_t'(victim), expected, message, data);
@@ -914,7 +813,7 @@ module chx_tag_pipe_tb;
         expected.request_way = way_idx_t'(victim);
       end else begin
         if (any_free || (any_valid && !missing)) begin
-          if (!bank_trk_result.wait_valid) fail("miss neither allocated nor waited");
+          if (!u_dut.u_resolve.result.wait_valid) fail("miss neither allocated nor waited");
           else if (any_free) fail("miss waited while an invalid way was free");
         end
         expected.wait_valid = 1;
@@ -1155,7 +1054,7 @@ module chx_tag_pipe_tb;
             line, ctl_bank_walk_range[1]
         ))) begin
       victim_plan(ref_state[set][way], message, opcode, data);
-      if ((message && !trk_bank_evict_token_valid) || (data && !evb_bank_token_valid)) begin
+      if ((message && !evict_offer_usable) || (data && !evb_bank_token_valid)) begin
         retry = 1;
         count_walk_retries++;
       end else begin
@@ -1205,7 +1104,7 @@ module chx_tag_pipe_tb;
             "trace %0d: %s new %p trk %s idx %0d line %h way %0d st %s prim %p snoop %p\n   ref after:%s\n   dut %p",
             cycle, op.kind.name(), op.new_op, op.tracker.kind.name(), op.tracker.idx,
             op.tracker.line, op.tracker.way, op.tracker.state.name(), op.tracker.primary, op.snoop,
-            text, bank_trk_result);
+            text, u_dut.u_resolve.result);
       end
     end
     if (errors < 0) begin
@@ -1216,7 +1115,7 @@ module chx_tag_pipe_tb;
         OP_TRACKER: set = line_bank_set(op.tracker.line);
         default: set = op.walk.set;
       endcase
-      if (bank_trk_result.request_valid || expected.request_valid || expected.done_valid) begin
+      if (u_dut.u_resolve.result.request_valid || expected.request_valid || expected.done_valid) begin
         string text;
         text = "";
         for (int way = 0; way < WAYS; way++) begin
@@ -1224,14 +1123,15 @@ module chx_tag_pipe_tb;
             text, $sformatf(" %0d:%s/%h", way, ref_state[set][way].name(), ref_tag[set][way])
           };
         end
-        if (bank_trk_result != expected && !(bank_trk_result.request_valid && bank_trk_result.request_allocated)) begin
+        if (u_dut.u_resolve.result != expected && !(u_dut.u_resolve.result.request_valid &&
+                                                    u_dut.u_resolve.result.request_allocated)) begin
           $display("  set %0d after resolve:%s", set, text);
         end
       end
     end
     if (op.kind != OP_SNOOP && bank_evb_snoop_valid) fail("victim buffer snoop without a snoop");
-    compare_result(expected, bank_trk_result, what);
-    if (bank_trk_evict_token_take != expected.evict_valid) fail("eviction token take differs");
+    expected_registered = expected;
+    expected_registered_what = what;
     if (bank_evb_alloc_valid != (expected.evict_valid && expected.evict_vb_valid)) begin
       fail("victim buffer allocation differs");
     end else if (bank_evb_alloc_valid) begin
@@ -1472,7 +1372,15 @@ module chx_tag_pipe_tb;
       end
     end
     if (result.upgrade_lost_valid) begin
-      entry[result.upgrade_lost_idx].upgrade_lost = 1;
+      int index;
+      index = result.upgrade_lost_idx;
+      entry[index].upgrade_lost = 1;
+      // A grant that came while the loss was still in the result register now needs data too
+      if (entry[index].kind == TRK_UPGRADE && entry[index].granted &&
+          !entry[index].completion_issued && !entry[index].error && !entry[index].data_expected) begin
+        entry[index].data_expected = 1;
+        entry[index].data_due = cycle + $urandom_range(30, 1);
+      end
     end
   endtask
 
@@ -1519,8 +1427,10 @@ module chx_tag_pipe_tb;
         end
         default: ;
       endcase
+      // An entry that the lookup now in resolve matched is kept until its result is applied
       if (entry[index].kind == TRK_REPLAY && !entry[index].op_in_flight &&
-          entry_list[index].size() == 0 && entry[index].kept_snoops == 0) begin
+          entry_list[index].size() == 0 && entry[index].kept_snoops == 0 &&
+          index != cam_entry_s3) begin
         clear_entry(index);
       end
     end
@@ -1532,6 +1442,7 @@ module chx_tag_pipe_tb;
     case (entry[index].kind)
       TRK_READ, TRK_OWN, TRK_UPGRADE:
       return entry[index].granted && !entry[index].completion_issued &&
+          !(expected_registered.upgrade_lost_valid && int'(expected_registered.upgrade_lost_idx) == index) &&
           (entry[index].error || !entry[index].data_expected || entry[index].data_arrived);
       TRK_WAIT: return entry[index].retry_due <= cycle;
       TRK_REPLAY: return entry_list[index].size() > 0;
@@ -1684,7 +1595,20 @@ module chx_tag_pipe_tb;
       last_progress = cycle;
     end
 
-    // CAM compare in s2, before this cycle's updates
+    // Result of the previous resolve, applied by the tracker at the end of this cycle
+    result = bank_trk_result;
+    if (expected_registered_what != "") begin
+      compare_result(expected_registered, result, expected_registered_what);
+    end else if (result != '0) begin
+      fail("tracker result without an operation");
+    end
+    if (bank_trk_evict_token_take != expected_registered.evict_valid) begin
+      fail("eviction token take differs");
+    end
+    evict_offer_usable = trk_bank_evict_token_valid && !expected_registered.evict_valid;
+    tracker_apply(result);
+
+    // CAM compare in s2, which also sees the entries this result creates
     if (bank_trk_lookup_valid != (pipe_s2.kind != OP_NONE && pipe_s2.kind != OP_WALK)) begin
       fail("lookup valid differs");
     end
@@ -1695,12 +1619,11 @@ module chx_tag_pipe_tb;
       locked_s2 = locked_ways_of(bank_trk_lookup_line);
     end
 
-    // Resolve
-    result = bank_trk_result;
+    // Resolve, against the tracker model with the previous result applied
+    expected_registered = '0;
+    expected_registered_what = "";
     if (pipe_s3.kind != OP_NONE) begin
       resolve(pipe_s3);
-    end else if (result != '0) begin
-      fail("tracker result without an operation");
     end
     check_outputs();
 
@@ -1721,7 +1644,6 @@ module chx_tag_pipe_tb;
     end
 
     // Tracker model
-    tracker_apply(result);
     tracker_host();
 
     // Granted operation enters the shadow pipeline
@@ -1788,6 +1710,7 @@ module chx_tag_pipe_tb;
     end
     next_match.locked_ways = locked_s2;
     trk_bank_match <= next_match;
+    cam_entry_s3 = next_match.hit ? int'(next_match.idx) : -1;
     pipe_s3 = pipe_s2;
     pipe_s3.locked = locked_s2;
     pipe_s2 = granted;

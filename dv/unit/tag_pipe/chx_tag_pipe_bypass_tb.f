@@ -1,0 +1,2 @@
+-f dv/unit/tag_pipe/chx_tag_pipe_dut.f
+dv/unit/tag_pipe/chx_tag_pipe_bypass_tb.sv
