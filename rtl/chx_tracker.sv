@@ -160,6 +160,7 @@ module chx_tracker
   // Wake-up of waiting entries
   logic            [WakePeriodWidth-1:0] wake_timer_q;
   logic                                  wake_q;
+  logic                                  wake_late_q;
   logic                                  wake_d;
 
   // Violations
@@ -299,7 +300,7 @@ module chx_tracker
         .pick_kind_i(apply_kind),
         .pick_from_list_i(apply_from_list),
         .pick_next_i(apply_next),
-        .wake_i(wake_q),
+        .wake_i(wake_q || wake_late_q),
         .hold_i(entry_hold[entry]),
         .valid_o(entry_valid[entry]),
         .kind_o(entry_kind[entry]),
@@ -606,13 +607,17 @@ module chx_tracker
     end
   end
 
+  // A wake is held for a second cycle, because a miss that resolved just before it becomes a
+  // waiting entry only when its result is applied a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_timer_q <= '0;
       wake_q <= 1'b0;
+      wake_late_q <= 1'b0;
     end else begin
       wake_timer_q <= wake_timer_q + 1'b1;
       wake_q <= wake_d;
+      wake_late_q <= wake_q;
     end
   end
 
