@@ -234,7 +234,10 @@ operations and tracker operations alike:
 
 To make these rules exact, the match also carries ``completion_done``,
 ``snoop_queued`` (a deferred snoop waits on the entry) and ``writes_single``
-(exactly one write is counted). A result from two resolves back needs no
+(exactly one write is counted), and the CAM reports whether the result now
+applied joins, completes or records a snoop on the matched entry
+(``result_join``, ``result_done``, ``result_snoop``), so the bank compares no
+entry index. A result from two resolves back needs no
 bypass, because the tracker applied it at the end of the previous cycle and
 the CAM compare of that cycle already covered the entries it created. A
 tracker operation or replay that matches its own entry treats it as no match.
@@ -338,7 +341,9 @@ snoops. There is at most one entry a line.
 The tracker offers each bank a reserved entry for new operations while more
 than ``TRK_EVICT_RESERVE`` entries are free, and an eviction entry while any
 is free. Offers are distinct entries and are refilled in the cycle after
-they are taken.
+they are taken. An entry that frees at the done of its last operation can be
+offered for the next cycle. A request that a result creates is sent straight
+from the result when no entry waits to send one.
 
 The CAM compares each bank's s2 line against every live entry and returns
 the result in s3. The compare also covers the entries that the bank's result
@@ -374,7 +379,12 @@ none) it sends a tracker operation to its bank:
    * - ``TOP_SNOOP``
      - perform a deferred snoop: send its data if needed, set the state
 
-Each bank's issue logic picks one entry a cycle. The pick is registered and
+Each bank's issue logic picks one entry a cycle. A completion that a grant or
+data message makes ready in the cycle it is accepted is picked beside the
+issue arbiter when the arbiter has no entry to offer, so the host channel
+registers do not reach the arbiter. No entry is picked in a cycle whose
+results report a lost shared copy, because that entry may be an upgrade whose
+grant was just applied and that must now wait for its data. The pick is registered and
 applied to its entry in the next cycle, where the operation is built, and the
 built operation is offered to the bank in the cycle after that, straight from
 its register when no older operation is queued. A fill reads the fill buffer

@@ -303,12 +303,11 @@ module chx_tag_pipe_resolve
     end
 
     // Join, done or snoop record on the matched entry
-    if (bypass_entry && result_q.join_valid && (result_q.join_idx == trk_match_i.idx) &&
-        result_q.join_op.is_write) begin
+    if (bypass_entry && trk_match_i.result_join && result_q.join_op.is_write) begin
       match.writes_waiting = 1'b1;
       match.writes_single  = !trk_match_i.writes_waiting;
     end
-    if (bypass_entry && result_q.done_valid && (result_q.done_idx == trk_match_i.idx)) begin
+    if (bypass_entry && trk_match_i.result_done) begin
       case (done_kind_q)
         TOP_FILL, TOP_FILL_ERR, TOP_GRANT: begin
           match.kind            = TRK_REPLAY;
@@ -329,7 +328,7 @@ module chx_tag_pipe_resolve
         match.writes_single  = 1'b0;
       end
     end
-    if (bypass_entry && result_q.snoop_valid && (result_q.snoop_trk_idx == trk_match_i.idx)) begin
+    if (bypass_entry && trk_match_i.result_snoop) begin
       match.grant_state = result_q.snoop_state;
       match.data_here   = 1'b0;
     end

@@ -96,6 +96,7 @@ module chx_tracker
   go_state_e       [    TRK_ENTRIES-1:0] entry_snoop_state;
   logic            [    TRK_ENTRIES-1:0] entry_snoop_overflow;
   logic            [    TRK_ENTRIES-1:0] entry_free;
+  logic            [    TRK_ENTRIES-1:0] entry_free_at_done;
 
   // Requests created by this cycle's results
   logic            [          BANKS-1:0] new_request_valid;
@@ -341,7 +342,8 @@ module chx_tracker
         .snoop_head_uqid_o(entry_snoop_uqid[entry]),
         .snoop_head_state_o(entry_snoop_state[entry]),
         .snoop_overflow_o(entry_snoop_overflow[entry]),
-        .free_o(entry_free[entry])
+        .free_o(entry_free[entry]),
+        .free_at_done_o(entry_free_at_done[entry])
     );
   end
 
@@ -352,7 +354,7 @@ module chx_tracker
       .entry_valid_i               (entry_valid),
       .entry_settle_i              (entry_settle),
       .entry_release_i             (entry_release),
-      .entry_free_i                (entry_free),
+      .entry_free_i                (entry_free_at_done),
       .trk_bank_token_valid_o      (trk_bank_token_valid_o),
       .trk_bank_token_idx_o        (trk_bank_token_idx_o),
       .bank_trk_token_take_i       (bank_trk_token_take_i),
@@ -439,6 +441,8 @@ module chx_tracker
         .snoop_opcode_i   (entry_snoop_opcode),
         .snoop_uqid_i     (entry_snoop_uqid),
         .snoop_state_i    (entry_snoop_state),
+        .lost_any_i       (bank_trk_result_i[0].upgrade_lost_valid ||
+                           bank_trk_result_i[1].upgrade_lost_valid),
         .direct_valid_i   (direct_valid[bank]),
         .direct_idx_i     (direct_idx[bank]),
         .join_valid_i     (bank_trk_result_i[bank].join_valid),

@@ -119,6 +119,13 @@ module chx_tracker_cam
       end
     end
     match_o.locked_ways = lookup_valid_q3 ? locked_q3 : '0;
+
+    // Whether the result now applied joins, completes or records a snoop on the matched entry,
+    // read from the match vector so the bank needs no index compare
+    match_o.result_join = lookup_valid_q3 && result_i.join_valid && hit_vector[result_i.join_idx];
+    match_o.result_done = lookup_valid_q3 && result_i.done_valid && hit_vector[result_i.done_idx];
+    match_o.result_snoop = lookup_valid_q3 && result_i.snoop_valid &&
+        hit_vector[result_i.snoop_trk_idx];
   end
 
   // Keep a matched entry until the result of its lookup is applied

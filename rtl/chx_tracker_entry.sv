@@ -109,7 +109,8 @@ module chx_tracker_entry
     output uqid_t        snoop_head_uqid_o,
     output go_state_e    snoop_head_state_o,
     output logic         snoop_overflow_o,
-    output logic         free_o
+    output logic         free_o,
+    output logic         free_at_done_o
 );
 
   localparam int unsigned CountWidth = 8;
@@ -188,9 +189,11 @@ module chx_tracker_entry
   logic granted_now;
   logic data_arriving;
   logic data_ready;
-  logic other_event;
   logic free_idle;
   logic free_at_done;
+  logic result_event;
+  logic completion_done_now;
+  trk_kind_e kind_after_done;
   logic primary_ready;
   logic list_ready;
   logic free_ready;
@@ -202,10 +205,8 @@ module chx_tracker_entry
 
   // Derived state
   assign list_empty = (entry_q.appended == entry_q.popped);
-  // A loss of the shared copy counts from the cycle it is applied, so a grant taken in that cycle
-  // never sends the upgrade without its data
   assign data_expected = (entry_q.kind == TRK_READ) || (entry_q.kind == TRK_OWN) ||
-      ((entry_q.kind == TRK_UPGRADE) && (entry_q.upgrade_lost || upgrade_lost_i));
+      ((entry_q.kind == TRK_UPGRADE) && entry_q.upgrade_lost);
   assign snoop_at_head = entry_q.snoops[0].valid && (entry_q.snoops[0].position == entry_q.popped);
 
   // Choose the next operation
@@ -268,9 +269,29 @@ module chx_tracker_entry
   assign any_event = request_i || wait_i || evict_i || join_i || done_i || snoop_i ||
       upgrade_lost_i || grant_i || evict_pull_i || evict_complete_i || write_pull_i || data_i ||
       evict_done_i || write_done_i || request_sent_i || write_pull_sent_i || pick_i;
-  assign other_event = request_i || wait_i || evict_i || join_i || snoop_i || upgrade_lost_i ||
-      grant_i || evict_pull_i || evict_complete_i || write_pull_i || data_i || evict_done_i ||
-      write_done_i || request_sent_i || write_pull_sent_i || pick_i;
+  assign result_event = request_i || wait_i || evict_i || join_i || snoop_i || upgrade_lost_i;
+
+  // The done of an entry's last operation frees it at once. The decision uses the registered state
+  // and the resolve results only, so the offers can take the entry in the same cycle; no host
+  // answer can name an entry whose last operation is completing.
+  assign completion_done_now = (entry_p.op_kind == TOP_FILL) || (entry_p.op_kind == TOP_FILL_ERR) ||
+      (entry_p.op_kind == TOP_GRANT);
+  always_comb begin
+    kind_after_done = entry_p.kind;
+    if (entry_p.op_in_flight && (completion_done_now || (entry_p.kind == TRK_WAIT))) begin
+      kind_after_done = TRK_REPLAY;
+    end
+  end
+
+  assign free_at_done = entry_p.valid && done_i && !result_event && !pick_i &&
+      (kind_after_done == TRK_REPLAY) && (entry_p.appended == entry_p.popped) &&
+      !entry_p.snoops[0].valid &&
+      !(entry_p.snoop_in_flight && !(entry_p.op_in_flight && (entry_p.op_kind == TOP_SNOOP))) &&
+      !(entry_p.op_in_flight ? (completion_done_now ? (entry_p.op_kind == TOP_GRANT) :
+                                                     entry_p.primary_replay) :
+                               entry_p.primary_replay);
+  assign free_at_done_o = free_at_done && !hold_i;
+
   assign free_ready = entry_q.valid && (entry_q.kind == TRK_REPLAY) && !entry_q.op_in_flight &&
       list_empty && !entry_q.snoops[0].valid && !entry_q.snoop_in_flight &&
       !entry_q.primary_replay;
@@ -549,9 +570,6 @@ module chx_tracker_entry
     end
 
     // Free when idle, or right at the done of the last operation
-    free_at_done = entry_p.valid && done_i && !other_event && (entry_d.kind == TRK_REPLAY) &&
-        !entry_d.op_in_flight && (entry_d.appended == entry_d.popped) &&
-        !entry_d.snoops[0].valid && !entry_d.snoop_in_flight && !entry_d.primary_replay;
     free_o = (free_idle || free_at_done) && !hold_i;
     if (free_o) begin
       entry_d.valid = 1'b0;

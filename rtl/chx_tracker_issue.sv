@@ -30,6 +30,9 @@ module chx_tracker_issue
     input uqid_t        [TRK_ENTRIES-1:0] snoop_uqid_i,
     input go_state_e    [TRK_ENTRIES-1:0] snoop_state_i,
 
+    // A lost shared copy in this cycle's results, which may be for an upgrade about to be picked
+    input logic lost_any_i,
+
     // Completion made ready by this cycle's grant or data, picked when no other entry is ready
     input logic     direct_valid_i,
     input trk_idx_t direct_idx_i,
@@ -126,13 +129,17 @@ module chx_tracker_issue
   );
 
   // Pick one entry a cycle; a fill also needs the shared read port
+  // No entry is picked while a result reports a lost shared copy: its entry may be an upgrade whose
+  // grant has just been applied, and it must wait for the data that the loss makes it expect.
   assign pick_direct = !grant_valid && direct_valid_i;
   assign pick_idx = grant_valid ? grant_idx : direct_idx_i;
-  assign pick_fill = (grant_valid || direct_valid_i) && fill_read_i[pick_idx];
-  assign fill_want_o = room && pick_fill;
-  assign pick_valid = room && (grant_valid || direct_valid_i) && (!pick_fill || fill_grant_i);
-  assign pick_kind = kind_i[pick_idx];
-  assign pick_from_list = from_list_i[pick_idx] && !pick_direct;
+  assign pick_fill = grant_valid ? fill_read_i[grant_idx] :
+      (direct_valid_i && fill_read_i[direct_idx_i]);
+  assign fill_want_o = room && !lost_any_i && pick_fill;
+  assign pick_valid = room && !lost_any_i && (grant_valid || direct_valid_i) &&
+      (!pick_fill || fill_grant_i);
+  assign pick_kind = grant_valid ? kind_i[grant_idx] : kind_i[direct_idx_i];
+  assign pick_from_list = grant_valid && from_list_i[grant_idx];
 
   always_comb begin
     pick_onehot = grant_onehot;

@@ -85,7 +85,7 @@ module chx_tracker_tokens
 
   assign free_vector = ~entry_valid_i & ~reserved_q & ~offered;
 
-  // Entries that free in this cycle may be offered for the next one
+  // Entries that free at the done of their last operation may be offered for the next cycle
   assign candidate_vector = free_vector | (entry_free_i & ~reserved_q & ~offered);
   assign freeing = |entry_free_i;
 

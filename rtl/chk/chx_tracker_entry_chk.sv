@@ -26,6 +26,11 @@ module chx_tracker_entry_chk
     input logic            free_at_done,
     input logic            free_idle,
     input logic            hold_i,
+    input logic            evict_done_i,
+    input logic            write_done_i,
+    input logic            evict_complete_i,
+    input logic            evict_pull_i,
+    input logic            write_pull_i,
     input logic            op_in_flight,
     input logic            op_write,
     input logic      [6:0] write_count,
@@ -88,6 +93,13 @@ module chx_tracker_entry_chk
   c_free_at_done :
   cover property (free_at_done);
 
+  // The done that frees an entry meets no host answer for it
+  a_free_at_done_quiet :
+  assert property (free_at_done |-> !(grant_i || data_i || evict_done_i || write_done_i ||
+                                      evict_complete_i || evict_pull_i || write_pull_i));
+  c_free_at_done_offer :
+  cover property (free_at_done && !hold_i);
+
   // A lookup in resolve keeps its entry until its result is applied
   a_free_hold :
   assert property (hold_i |-> !free_o);
@@ -135,6 +147,11 @@ bind chx_tracker_entry chx_tracker_entry_chk u_chx_tracker_entry_chk (
     .free_at_done     (free_at_done),
     .free_idle        (free_idle),
     .hold_i           (hold_i),
+    .evict_done_i     (evict_done_i),
+    .write_done_i     (write_done_i),
+    .evict_complete_i (evict_complete_i),
+    .evict_pull_i     (evict_pull_i),
+    .write_pull_i     (write_pull_i),
     .op_in_flight     (entry_q.op_in_flight),
     .op_write         (entry_q.op_write),
     .write_count      (entry_q.write_count),

@@ -106,10 +106,12 @@ module chx_tag_pipe_bypass_tb;
     @(negedge clk);
     snp_bank_valid = 1'b0;
 
-    // The CAM shows the entry as it is before either record is applied, in both resolves
+    // The CAM shows the entry as it is before either record is applied, in both resolves, and in
+    // the second it reports that the result now applied names the entry
     trk_bank_match = granted_own_entry();
     @(negedge clk);
     trk_bank_match = granted_own_entry();
+    trk_bank_match.result_snoop = 1'b1;
 
     // First answer: from the grant, data owed after the fill
     if (!bank_snp_result_valid) fail("no result for SnpInv");

@@ -1709,6 +1709,14 @@ module chx_tag_pipe_tb;
       next_match = entry_match(cam_entry_s2);
     end
     next_match.locked_ways = locked_s2;
+    if (next_match.hit) begin
+      next_match.result_join = expected_registered.join_valid &&
+          expected_registered.join_idx == next_match.idx;
+      next_match.result_done = expected_registered.done_valid &&
+          expected_registered.done_idx == next_match.idx;
+      next_match.result_snoop = expected_registered.snoop_valid &&
+          expected_registered.snoop_trk_idx == next_match.idx;
+    end
     trk_bank_match <= next_match;
     cam_entry_s3 = next_match.hit ? int'(next_match.idx) : -1;
     pipe_s3 = pipe_s2;
