@@ -100,6 +100,7 @@ task automatic apply_settings();
       "peer_permille",
       "snoop_permille",
       "multi_snoop_permille",
+      "snoops_max",
       "latency_min",
       "latency_max",
       "go_mix",
@@ -233,6 +234,39 @@ task automatic verdict();
   $finish;
 endtask
 
+// Violation log, read over APB, against the model's expected entries
+task automatic check_violation_log();
+  logic [APB_DATA_W-1:0] count;
+  logic [APB_DATA_W-1:0] info;
+  logic [APB_DATA_W-1:0] address_lo;
+  logic [APB_DATA_W-1:0] address_hi;
+
+  repeat (50) @(posedge clk);
+  apb.read(REG_VLOG_COUNT, count);
+  tb_info($sformatf(
+          "violation log holds %0d entries, %0d expected",
+          count,
+          chx_model_stat(
+              "host_violations_expected", 0
+          )
+          ));
+  void'(chx_model_set("vlog_count", int'(count)));
+  apb.read(REG_IRQ_STATUS, info);
+  if (info[IRQ_VIOLATION] !== (count != 0))
+    tb_error($sformatf(
+             "IRQ_STATUS violation bit %b with %0d log entries", info[IRQ_VIOLATION], count));
+  for (int n = 0; n < int'(count); n++) begin
+    apb.read(REG_VLOG_INFO, info);
+    apb.read(REG_VLOG_ADDR_LO, address_lo);
+    apb.read(REG_VLOG_ADDR_HI, address_hi);
+    tb_info($sformatf("log entry %0d: info %h address %h%h", n, info, address_hi, address_lo));
+    void'(chx_model_set("vlog_info", int'(info)));
+    void'(chx_model_set("vlog_addr_lo", int'(address_lo)));
+    void'(chx_model_set("vlog_addr_hi", int'(address_hi)));
+    apb.write(REG_VLOG_POP, 1);
+  end
+endtask
+
 // Tests
 task automatic test_smoke();
   longint   line_a = pool_line(0, 0);
@@ -266,7 +300,16 @@ task automatic test_smoke();
 endtask
 
 task automatic test_random(input int write_percent);
-  build_pool(12, 8);
+  int tags = 12;
+  int offsets = 8;
+
+  void'($value$plusargs("pool_tags=%d", tags));
+  void'($value$plusargs("pool_offsets=%d", offsets));
+
+  // A WRAP burst stays inside the pool only when the offsets are a power of two
+  if (offsets < 2 || (offsets & (offsets - 1)) != 0)
+    tb_error($sformatf("pool_offsets %0d is not a power of two of at least 2", offsets));
+  build_pool(tags, offsets);
   start_test();
   run_random(bursts, write_percent);
   finish_test();
@@ -371,6 +414,8 @@ task automatic test_reset_mid_traffic();
   finish_test();
 endtask
 
+`include "chx_tb_tests_race.svh"
+
 // Cycle bound on the whole test
 initial begin
   wait (cycle >= max_cycles);
@@ -396,6 +441,7 @@ initial begin
     "reset_mid_traffic": test_reset_mid_traffic();
 `include "chx_tb_tests_sys.svh"
 `include "chx_tb_tests_proto.svh"
+`include "chx_tb_tests_race.svh"
     default: begin
       tb_error($sformatf("unknown test %s", test_name));
       verdict();
