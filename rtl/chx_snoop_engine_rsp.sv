@@ -2,7 +2,9 @@
 
 module chx_snoop_engine_rsp
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = SNP_ENTRIES
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic            [BANKS-1:0] result_valid_i,
@@ -14,7 +16,7 @@ module chx_snoop_engine_rsp
     input  logic                        rsp_ready_i
 );
 
-  localparam int unsigned CountWidth = $clog2(SNP_ENTRIES + 1);
+  localparam int unsigned CountWidth = $clog2(ENTRIES + 1);
 
   typedef struct packed {
     snp_idx_t        idx;
@@ -23,21 +25,21 @@ module chx_snoop_engine_rsp
 
   localparam int unsigned ItemWidth = $bits(rsp_item_t);
 
-  logic                                         hold_q;
-  logic      [       BANKS-1:0]                 hold_bank_q;
-  logic      [       BANKS-1:0]                 picked;
-  logic      [       BANKS-1:0]                 queue_pop_valid;
-  rsp_item_t [       BANKS-1:0]                 queue_head;
-  logic      [       BANKS-1:0]                 queue_pop;
-  logic      [       BANKS-1:0]                 queue_push;
-  logic      [       BANKS-1:0]                 candidate_valid;
-  rsp_item_t [       BANKS-1:0]                 candidate;
-  logic      [       BANKS-1:0]                 bank_grant;
-  logic                                         bank_grant_valid;
+  logic                                  hold_q;
+  logic      [BANKS-1:0]                 hold_bank_q;
+  logic      [BANKS-1:0]                 picked;
+  logic      [BANKS-1:0]                 queue_pop_valid;
+  rsp_item_t [BANKS-1:0]                 queue_head;
+  logic      [BANKS-1:0]                 queue_pop;
+  logic      [BANKS-1:0]                 queue_push;
+  logic      [BANKS-1:0]                 candidate_valid;
+  rsp_item_t [BANKS-1:0]                 candidate;
+  logic      [BANKS-1:0]                 bank_grant;
+  logic                                  bank_grant_valid;
   // Queue room and fill level are read by the bound checkers only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [       BANKS-1:0]                 queue_push_ready;
-  logic      [       BANKS-1:0][CountWidth-1:0] queue_count;
+  logic      [BANKS-1:0]                 queue_push_ready;
+  logic      [BANKS-1:0][CountWidth-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Offer a result in the cycle it arrives. A refused offer stays on its bank, whose queue
@@ -59,7 +61,7 @@ module chx_snoop_engine_rsp
 
     chx_fifo #(
         .WIDTH(ItemWidth),
-        .DEPTH(SNP_ENTRIES)
+        .DEPTH(ENTRIES)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

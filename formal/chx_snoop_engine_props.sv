@@ -1,0 +1,240 @@
+// Snoop engine accounting and response bound
+
+module chx_snoop_engine_props
+  import chx_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 4,
+    parameter int unsigned RESULT_DELAY = 3,
+    parameter int unsigned BOUND = 0,
+    localparam int unsigned CountWidth = $clog2(ENTRIES + 1)
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        hif_snp_req_valid_i,
+    input h2d_req_t                    hif_snp_req_i,
+    input snp_age_t                    hif_snp_req_age_i,
+    input logic            [BANKS-1:0] bank_snp_ready_i,
+    input d2h_rsp_opcode_e [BANKS-1:0] bank_result_opcode_i,
+    input snp_data_src_e   [BANKS-1:0] bank_result_data_src_i,
+    input logic                        hif_snp_rsp_ready_i,
+    input logic                        hif_snp_data_sent_valid_i,
+    input snp_idx_t                    hif_snp_data_sent_idx_i,
+    input logic                        trk_snp_grant_valid_i,
+    input line_addr_t                  trk_snp_grant_line_i
+);
+
+  logic                    snp_hif_req_ready;
+  logic                    snp_hif_req_credit;
+  logic        [BANKS-1:0] snp_bank_valid;
+  snp_op_t     [BANKS-1:0] snp_bank_op;
+  logic        [BANKS-1:0] bank_snp_result_valid;
+  snp_result_t [BANKS-1:0] bank_snp_result;
+  logic                    snp_hif_rsp_valid;
+  d2h_rsp_t                snp_hif_rsp;
+
+  chx_snoop_engine #(
+      .ENTRIES(ENTRIES)
+  ) dut (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .hif_snp_req_valid_i      (hif_snp_req_valid_i),
+      .hif_snp_req_i            (hif_snp_req_i),
+      .hif_snp_req_age_i        (hif_snp_req_age_i),
+      .snp_hif_req_ready_o      (snp_hif_req_ready),
+      .snp_hif_req_credit_o     (snp_hif_req_credit),
+      .snp_bank_valid_o         (snp_bank_valid),
+      .snp_bank_op_o            (snp_bank_op),
+      .bank_snp_ready_i         (bank_snp_ready_i),
+      .bank_snp_result_valid_i  (bank_snp_result_valid),
+      .bank_snp_result_i        (bank_snp_result),
+      .snp_hif_rsp_valid_o      (snp_hif_rsp_valid),
+      .snp_hif_rsp_o            (snp_hif_rsp),
+      .hif_snp_rsp_ready_i      (hif_snp_rsp_ready_i),
+      .hif_snp_data_sent_valid_i(hif_snp_data_sent_valid_i),
+      .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx_i),
+      .trk_snp_grant_valid_i    (trk_snp_grant_valid_i),
+      .trk_snp_grant_line_i     (trk_snp_grant_line_i),
+      .snp_ctl_latency_valid_o  (),
+      .snp_ctl_latency_o        (),
+      .snp_ctl_vio_o            (),
+      .snp_ctl_stat_o           ()
+  );
+
+  // Start in reset
+  logic start_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    start_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (start_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Each bank answers a snoop a fixed number of cycles after taking it, as resolve does
+  logic     [BANKS-1:0] dispatch;
+  logic     [BANKS-1:0] result_valid_q[RESULT_DELAY];
+  snp_idx_t [BANKS-1:0] result_idx_q  [RESULT_DELAY];
+
+  assign dispatch = snp_bank_valid & bank_snp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 0; stage < RESULT_DELAY; stage++) begin
+        result_valid_q[stage] <= '0;
+      end
+    end else begin
+      result_valid_q[0] <= dispatch;
+      for (int unsigned stage = 1; stage < RESULT_DELAY; stage++) begin
+        result_valid_q[stage] <= result_valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      result_idx_q[0][bank] <= snp_bank_op[bank].idx;
+    end
+    for (int unsigned stage = 1; stage < RESULT_DELAY; stage++) begin
+      result_idx_q[stage] <= result_idx_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      bank_snp_result_valid[bank] = result_valid_q[RESULT_DELAY-1][bank];
+      bank_snp_result[bank] = '{
+          idx: result_idx_q[RESULT_DELAY-1][bank],
+          opcode: bank_result_opcode_i[bank],
+          data_src: bank_result_data_src_i[bank]
+      };
+    end
+  end
+
+  // Reference entry table
+  localparam int unsigned WaitWidth = (BOUND > 0) ? $clog2(BOUND + 1) : 1;
+
+  logic            [ ENTRIES-1:0]                live;
+  logic            [ ENTRIES-1:0]                resolved;
+  logic            [ ENTRIES-1:0]                answered;
+  logic            [ ENTRIES-1:0]                data_owed;
+  logic            [ ENTRIES-1:0]                data_sent;
+  uqid_t           [ ENTRIES-1:0]                uqid;
+  d2h_rsp_opcode_e [ ENTRIES-1:0]                opcode;
+  logic            [ ENTRIES-1:0][WaitWidth-1:0] wait_count;
+  logic            [CountWidth:0]                credits_owed;
+  logic            [ ENTRIES-1:0]                retire;
+  logic            [ ENTRIES-1:0]                dispatched;
+  logic            [ ENTRIES-1:0]                dispatched_again;
+  snp_idx_t        [   BANKS-1:0]                dispatch_idx;
+  logic                                          accept;
+  snp_idx_t                                      accept_idx;
+  logic                                          rsp_fire;
+  snp_idx_t                                      rsp_idx;
+
+  assign accept = hif_snp_req_valid_i && snp_hif_req_ready;
+  assign accept_idx = dut.free_idx;
+  assign rsp_fire = snp_hif_rsp_valid && hif_snp_rsp_ready_i;
+  assign rsp_idx = dut.rsp_idx;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      dispatch_idx[bank] = snp_bank_op[bank].idx;
+    end
+  end
+
+  chx_snoop_engine_ref #(
+      .ENTRIES   (ENTRIES),
+      .WAIT_WIDTH(WaitWidth)
+  ) u_ref (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_i          (accept),
+      .accept_idx_i      (accept_idx),
+      .accept_uqid_i     (hif_snp_req_i.uqid),
+      .accept_bank_i     (line_bank(hif_snp_req_i.line)),
+      .dispatch_i        (dispatch),
+      .dispatch_idx_i    (dispatch_idx),
+      .bank_stalled_i    (snp_bank_valid & ~bank_snp_ready_i),
+      .result_valid_i    (bank_snp_result_valid),
+      .result_i          (bank_snp_result),
+      .rsp_fire_i        (rsp_fire),
+      .rsp_idx_i         (rsp_idx),
+      .output_stalled_i  (snp_hif_rsp_valid && !hif_snp_rsp_ready_i),
+      .data_sent_valid_i (hif_snp_data_sent_valid_i),
+      .data_sent_idx_i   (hif_snp_data_sent_idx_i),
+      .credit_i          (snp_hif_req_credit),
+      .live_o            (live),
+      .resolved_o        (resolved),
+      .answered_o        (answered),
+      .data_owed_o       (data_owed),
+      .data_sent_o       (data_sent),
+      .uqid_o            (uqid),
+      .opcode_o          (opcode),
+      .wait_o            (wait_count),
+      .credits_owed_o    (credits_owed),
+      .retire_o          (retire),
+      .dispatched_o      (dispatched),
+      .dispatched_again_o(dispatched_again)
+  );
+
+  // Snoop data leaves once, for an entry that owes it
+  always_comb begin
+    if (rst_ni && hif_snp_data_sent_valid_i) begin
+      assume (int'(hif_snp_data_sent_idx_i) < ENTRIES);
+      assume (live[hif_snp_data_sent_idx_i] && data_owed[hif_snp_data_sent_idx_i] &&
+          !data_sent[hif_snp_data_sent_idx_i]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // Accepted into a free entry, sent to its bank once
+      if (accept) begin
+        assert (!live[accept_idx] && int'(accept_idx) < ENTRIES);
+      end
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (snp_bank_valid[bank]) begin
+          assert (line_bank(snp_bank_op[bank].line) == 1'(bank));
+        end
+      end
+      assert (dispatched == (dispatched & live) && dispatched_again == '0);
+
+      // One response a snoop, after its result, with the snoop's uqid and the result's opcode
+      if (snp_hif_rsp_valid) begin
+        assert (live[rsp_idx] && resolved[rsp_idx] && !answered[rsp_idx]);
+        assert (snp_hif_rsp.uqid == uqid[rsp_idx]);
+        assert (snp_hif_rsp.opcode == opcode[rsp_idx]);
+      end
+
+      // The entry frees exactly when its response and data are out
+      assert (dut.entry_valid_q[ENTRIES-1:0] == live);
+
+      // One credit for each freed entry, returned while any is owed
+      assert (snp_hif_req_credit == (credits_owed != '0));
+      assert (int'(credits_owed) <= ENTRIES);
+
+      // Every snoop is answered within the bound of engine cycles
+      if (BOUND != 0) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          assert (!live[entry] || answered[entry] || int'(wait_count[entry]) < BOUND);
+        end
+      end
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    if (rst_ni) begin
+      cover (live == '1);
+      cover (hif_snp_data_sent_valid_i && !answered[hif_snp_data_sent_idx_i]);
+      cover (rsp_fire && $countones(retire) == 2);
+      if (BOUND != 0) begin
+        cover (snp_hif_rsp_valid && int'(wait_count[rsp_idx]) == BOUND - 1);
+      end
+    end
+  end
+
+endmodule
