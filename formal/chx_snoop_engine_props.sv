@@ -16,11 +16,19 @@ module chx_snoop_engine_props
     input logic            [BANKS-1:0] bank_snp_ready_i,
     input d2h_rsp_opcode_e [BANKS-1:0] bank_result_opcode_i,
     input snp_data_src_e   [BANKS-1:0] bank_result_data_src_i,
+    input logic            [BANKS-1:0] bank_result_deferred_i,
     input logic                        hif_snp_rsp_ready_i,
     input logic                        hif_snp_data_sent_valid_i,
     input snp_idx_t                    hif_snp_data_sent_idx_i,
     input logic                        trk_snp_grant_valid_i,
-    input line_addr_t                  trk_snp_grant_line_i
+    input line_addr_t                  trk_snp_grant_line_i,
+    input logic            [BANKS-1:0] trk_snp_link_valid_i,
+    input snp_link_t       [BANKS-1:0] trk_snp_link_i,
+    input snp_idx_t        [BANKS-1:0] trk_snp_next_idx_i,
+    input logic            [BANKS-1:0] trk_snp_done_valid_i,
+    input snp_idx_t        [BANKS-1:0] trk_snp_done_idx_i,
+    input logic            [BANKS-1:0] trk_snp_fill_valid_i,
+    input trk_idx_t        [BANKS-1:0] trk_snp_fill_idx_i
 );
 
   logic                    snp_hif_req_ready;
@@ -31,6 +39,7 @@ module chx_snoop_engine_props
   snp_result_t [BANKS-1:0] bank_snp_result;
   logic                    snp_hif_rsp_valid;
   d2h_rsp_t                snp_hif_rsp;
+  snp_head_t   [BANKS-1:0] snp_trk_next;
 
   chx_snoop_engine #(
       .ENTRIES(ENTRIES)
@@ -54,6 +63,14 @@ module chx_snoop_engine_props
       .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx_i),
       .trk_snp_grant_valid_i    (trk_snp_grant_valid_i),
       .trk_snp_grant_line_i     (trk_snp_grant_line_i),
+      .trk_snp_link_valid_i     (trk_snp_link_valid_i),
+      .trk_snp_link_i           (trk_snp_link_i),
+      .trk_snp_next_idx_i       (trk_snp_next_idx_i),
+      .snp_trk_next_o           (snp_trk_next),
+      .trk_snp_done_valid_i     (trk_snp_done_valid_i),
+      .trk_snp_done_idx_i       (trk_snp_done_idx_i),
+      .trk_snp_fill_valid_i     (trk_snp_fill_valid_i),
+      .trk_snp_fill_idx_i       (trk_snp_fill_idx_i),
       .snp_ctl_latency_valid_o  (),
       .snp_ctl_latency_o        (),
       .snp_ctl_vio_o            (),
@@ -108,7 +125,8 @@ module chx_snoop_engine_props
       bank_snp_result[bank] = '{
           idx: result_idx_q[RESULT_DELAY-1][bank],
           opcode: bank_result_opcode_i[bank],
-          data_src: bank_result_data_src_i[bank]
+          data_src: bank_result_data_src_i[bank],
+          deferred: bank_result_deferred_i[bank]
       };
     end
   end
@@ -133,6 +151,16 @@ module chx_snoop_engine_props
   snp_idx_t                                      accept_idx;
   logic                                          rsp_fire;
   snp_idx_t                                      rsp_idx;
+  logic            [ ENTRIES-1:0]                deferred;
+  logic            [ ENTRIES-1:0]                performed_now;
+  logic            [ ENTRIES-1:0]                listed;
+  logic            [ ENTRIES-1:0]                behind;
+  snp_idx_t        [ ENTRIES-1:0]                ahead;
+  logic            [ ENTRIES-1:0]                has_next;
+  snp_idx_t        [ ENTRIES-1:0]                next;
+  logic            [   BANKS-1:0]                successor_known_q;
+  snp_idx_t        [   BANKS-1:0]                successor_idx_q;
+  uqid_t           [   BANKS-1:0]                successor_uqid_q;
 
   assign accept = hif_snp_req_valid_i && snp_hif_req_ready;
   assign accept_idx = dut.free_idx;
@@ -177,8 +205,31 @@ module chx_snoop_engine_props
       .credits_owed_o    (credits_owed),
       .retire_o          (retire),
       .dispatched_o      (dispatched),
-      .dispatched_again_o(dispatched_again)
+      .dispatched_again_o(dispatched_again),
+      .link_valid_i      (trk_snp_link_valid_i),
+      .link_i            (trk_snp_link_i),
+      .done_valid_i      (trk_snp_done_valid_i),
+      .done_idx_i        (trk_snp_done_idx_i),
+      .fill_valid_i      (trk_snp_fill_valid_i),
+      .fill_idx_i        (trk_snp_fill_idx_i),
+      .deferred_o        (deferred),
+      .performed_now_o   (performed_now),
+      .listed_o          (listed),
+      .behind_o          (behind),
+      .ahead_o           (ahead),
+      .has_next_o        (has_next),
+      .next_o            (next)
   );
+
+  // Remember the successor the engine must hand back for the index named
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      successor_known_q[bank] <= rst_ni && has_next[trk_snp_next_idx_i[bank]] &&
+          live[next[trk_snp_next_idx_i[bank]]];
+      successor_idx_q[bank] <= next[trk_snp_next_idx_i[bank]];
+      successor_uqid_q[bank] <= uqid[next[trk_snp_next_idx_i[bank]]];
+    end
+  end
 
   // Snoop data leaves once, for an entry that owes it
   always_comb begin
@@ -186,6 +237,34 @@ module chx_snoop_engine_props
       assume (int'(hif_snp_data_sent_idx_i) < ENTRIES);
       assume (live[hif_snp_data_sent_idx_i] && data_owed[hif_snp_data_sent_idx_i] &&
           !data_sent[hif_snp_data_sent_idx_i]);
+    end
+  end
+
+  // The tracker names live entries only, links a snoop once behind a listed tail, and performs
+  // a list from its head
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        assume (int'(trk_snp_next_idx_i[bank]) < ENTRIES);
+        if (trk_snp_link_valid_i[bank]) begin
+          assume (int'(trk_snp_link_i[bank].idx) < ENTRIES);
+          assume (live[trk_snp_link_i[bank].idx] && !listed[trk_snp_link_i[bank].idx]);
+          if (trk_snp_link_i[bank].prev_valid) begin
+            assume (int'(trk_snp_link_i[bank].prev) < ENTRIES);
+            assume (trk_snp_link_i[bank].prev != trk_snp_link_i[bank].idx);
+            assume (listed[trk_snp_link_i[bank].prev] && !has_next[trk_snp_link_i[bank].prev]);
+          end
+          for (int unsigned other = 0; other < BANKS; other++) begin
+            if (other != bank && trk_snp_link_valid_i[other]) begin
+              assume (trk_snp_link_i[other].idx != trk_snp_link_i[bank].idx);
+            end
+          end
+        end
+        if (trk_snp_done_valid_i[bank]) begin
+          assume (int'(trk_snp_done_idx_i[bank]) < ENTRIES);
+          assume (listed[trk_snp_done_idx_i[bank]] && !behind[trk_snp_done_idx_i[bank]]);
+        end
+      end
     end
   end
 
@@ -209,8 +288,20 @@ module chx_snoop_engine_props
         assert (snp_hif_rsp.opcode == opcode[rsp_idx]);
       end
 
-      // The entry frees exactly when its response and data are out
+      // The entry frees exactly when its response, data and deferred action are done
       assert (dut.entry_valid_q[ENTRIES-1:0] == live);
+
+      // A linked snoop keeps its entry, and the successor read back is the one linked behind
+      assert ((listed & ~live) == '0);
+      if (accept) begin
+        assert (!listed[accept_idx]);
+      end
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (successor_known_q[bank]) begin
+          assert (snp_trk_next[bank].idx == successor_idx_q[bank]);
+          assert (snp_trk_next[bank].uqid == successor_uqid_q[bank]);
+        end
+      end
 
       // One credit for each freed entry, returned while any is owed
       assert (snp_hif_req_credit == (credits_owed != '0));
@@ -231,6 +322,9 @@ module chx_snoop_engine_props
       cover (live == '1);
       cover (hif_snp_data_sent_valid_i && !answered[hif_snp_data_sent_idx_i]);
       cover (rsp_fire && $countones(retire) == 2);
+      cover (|(retire & deferred & performed_now));
+      cover (|(performed_now & has_next));
+      cover (|successor_known_q);
       if (BOUND != 0) begin
         cover (snp_hif_rsp_valid && int'(wait_count[rsp_idx]) == BOUND - 1);
       end
