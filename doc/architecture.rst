@@ -287,9 +287,11 @@ data from the array reads it in s4 and pushes it into the snoop data queue
 in s5. A snoop that finds the line in the victim buffer tells the eviction
 engine (``bank_evb_snoop_valid_o``), which sends the data and updates the
 victim's flags. A snoop that meets a grant whose data has not arrived is
-answered at once and recorded on the tracker entry (``snoop_valid`` with the
-data need and the state after the snoop); the tracker later sends it back as
-a ``TOP_SNOOP`` operation, which reads the data and changes the state.
+answered at once, marked deferred in its result to the snoop engine, and
+recorded on the tracker entry (``snoop_valid`` with the data need and the
+state after the snoop). The tracker later sends it back as a ``TOP_SNOOP``
+operation, which reads the data and changes the state, and reports the
+operation's completion to the snoop engine (see Deferred snoops).
 
 Bank outputs leave at fixed points counted from the grant cycle: the write
 completion, snoop result, tracker result, walk answer and statistics in s4,
@@ -335,8 +337,8 @@ Transaction tracker
 Each entry holds one line: its kind (read, own, upgrade, uncached write,
 eviction, waiting for a resource, replaying), the request and its grant,
 the fill buffer slot of its data, the primary operation, the wait list, the
-way it fills, the victim buffer entry of an eviction, and up to four deferred
-snoops. There is at most one entry a line.
+way it fills, the victim buffer entry of an eviction, and its list of
+deferred snoops. There is at most one entry a line.
 
 The tracker offers each bank a reserved entry for new operations while more
 than ``TRK_EVICT_RESERVE`` entries are free, and an eviction entry while any
@@ -407,25 +409,90 @@ applied, and the read then replays from its wait list.
 Writes that waited on an entry when it was granted E or M replay before a
 deferred snoop on that entry is performed.
 
-A deferred snoop that needs no data only lowers the line (S or E to S or I),
-so it is performed right after the fill or the youngest deferred snoop still
-pending, before any waiting operation replays. A deferred snoop that needs
-data (the line is or will be M, including writes that replay first) keeps
-its place in the wait list, behind the operations that joined before it and
-ahead of those that joined after it. While any deferred snoop is pending,
-later snoops to the line are answered from the entry's effective state, never
-from the way.
+Deferred snoops
+~~~~~~~~~~~~~~~
+
+A snoop that meets a granted entry before its fill, or ahead of writes that
+wait on an ownership grant, is answered at once and deferred. It keeps its
+snoop engine entry, which holds the deferred action: whether data is owed,
+the state the snoop leaves, and the snoop's position among the tracker
+entry's waiting operations. The tracker entry links its deferred snoops into
+a list in arrival order. It holds the head and tail of the list, a copy of
+the head's action, the number of snoops in the list and how many of the
+youngest of them still wait for the fill. Each snoop engine entry holds the
+link to the next snoop of its list. A line can therefore have as many
+deferred snoops as the snoop engine has entries.
+
+A deferred snoop that needs no data only lowers the line (S or E to S or I).
+It takes the position of the youngest deferred snoop still pending, or the
+head of the wait list when there is none, so it is performed right after the
+fill and before any waiting operation replays. A deferred snoop that needs
+data (the line is or will be M, including writes that replay first) keeps its
+place in the wait list, behind the operations that joined before it and
+ahead of those that joined after it. A snoop deferred before the entry's
+fill also waits for the fill. Positions never decrease along a list, so the
+entry compares only the head's position with its wait list. When they are
+equal, the entry sends the head as a ``TOP_SNOOP`` operation, and the
+waiting operation at that position waits until the snoop has been performed.
+
+The head leaves the list when the pick of its ``TOP_SNOOP`` operation is
+applied. In the next cycle the tracker reads the next snoop's link and action
+from the snoop engine and loads them as the new head. A snoop deferred on an
+entry whose list is empty after that cycle's pick becomes the head at once.
+The tracker writes each new link and action into the engine in the cycle
+after it applies the resolve result, and reads a successor in the cycle after
+it applies a pick. A snoop deferred in the cycle that its predecessor's pick
+is applied either becomes the head at once or follows another pending snoop,
+so every link that is read was written in an earlier cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``trk_snp_link_valid_o``, ``trk_snp_link_o``
+     - tracker to engine, one a bank
+     - a deferred snoop's action, and the list tail it follows when the list
+       was not empty
+   * - ``trk_snp_next_idx_o``
+     - tracker to engine, one a bank
+     - the snoop that has just left its list
+   * - ``snp_trk_next_o``
+     - engine to tracker, one a bank
+     - that snoop's successor: index, opcode, uqid and action
+   * - ``trk_snp_done_valid_o``, ``trk_snp_done_idx_o``
+     - tracker to engine, one a bank
+     - the bank has performed a ``TOP_SNOOP`` operation
+
+None of these has a handshake, so the lists never hold a snoop or its
+response back.
+
+While any deferred snoop of an entry is pending or in flight, later snoops to
+the line are answered from the entry's effective state (the state that the
+youngest deferred snoop leaves), never from the way, and the entry is not
+freed.
 
 Snoop engine
 ------------
 
-A snoop takes an entry when the host channel interface hands it over and
-keeps it until its response and any data have left. Snoops are queued per
-bank in arrival order and resolve in that order. The response leaves as soon
-as resolve has decided it and response credit is available. The engine
-checks the two snoop rules (a grant for a line with an unanswered snoop; a
-second snoop to a line whose unanswered snoop carries another host
-transaction tag) and reports violations.
+A snoop takes an entry when the host channel interface hands it over.
+Snoops are queued per bank in arrival order and resolve in that order. The
+response leaves as soon as resolve has decided it and response credit is
+available. The engine checks the two snoop rules (a grant for a line with an
+unanswered snoop; a second snoop to a line whose unanswered snoop carries
+another host transaction tag) and reports violations.
+
+An entry is freed when three things have happened: its response has been
+taken, its data has been sent if the response carries data, and its deferred
+action has been performed in the bank if the snoop was deferred. Resolve
+marks a deferred snoop in its result to the engine
+(``bank_snp_result_o.deferred``), so the engine knows it before the response
+can leave. The tracker reports each ``TOP_SNOOP`` operation that the bank has
+performed. A deferred snoop's entry is never freed by its response alone,
+because a freed entry could be taken by a snoop to another line while it is
+still linked, which would join the two lists. An entry's link and action are
+cleared when it is allocated.
 
 The engine reports the latency of every response as seen at the ports, from
 the cycle the snoop was accepted on ``h2d_req`` to the cycle its response is
@@ -434,10 +501,10 @@ its age (``hif_snp_req_age_o``, cycles since acceptance, saturating at 255).
 The entry's counter starts at that age plus two, for the acceptance cycle
 and the egress register, and counts until the response is taken.
 
-When an entry is freed (response taken, and data sent if any) the engine
-returns one snoop credit to the host through the host channel interface
-(``snp_hif_req_credit_o``, one a cycle, freed entries beyond that wait in a
-counter). The host therefore never has more than 32 snoops in the device.
+When an entry is freed the engine returns one snoop credit to the host
+through the host channel interface (``snp_hif_req_credit_o``, one a cycle,
+freed entries beyond that wait in a counter). The host therefore never has
+more than 32 snoops in the device.
 
 Eviction engine
 ---------------

@@ -171,7 +171,7 @@ output (``credit_t``) gives the number of credits returned in that cycle.
      - Who holds them
    * - H2D request (snoops)
      - 32
-     - host, returned by the device when a snoop leaves its ingress buffer
+     - host, returned by the device when the snoop is complete (below)
    * - H2D response (grants)
      - 16
      - host, returned when a grant leaves its ingress buffer
@@ -186,8 +186,11 @@ A host message sent without a credit is logged as a violation and dropped.
 A credit the device returns in cycle t may be used by the host from cycle
 t+1. The device returns a snoop credit only after the snoop's response,
 and its data if it has any, have been sent, so you never have more than 32
-snoops in the device. It returns at most one snoop credit a cycle, and
-usually within three cycles of the later message. It returns a grant credit
+snoops in the device. A snoop answered between a grant and its data is
+complete only when the data has arrived and the snoop's state change has
+been made, so its credit can return long after its response. The device
+returns at most one snoop credit a cycle, and usually within three cycles of
+the last of these events. It returns a grant credit
 two cycles after the grant was accepted,
 and a data credit in the cycle after the line has been taken from the fill
 buffer. A device-to-host message leaves only with a credit in hand, one a
