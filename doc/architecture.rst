@@ -87,8 +87,9 @@ Units
        reservation
    * - Snoop engine
      - ``chx_snoop_engine``
-     - 32 entries, dispatch to banks in arrival order, responses, the two
-       snoop-rule checks, latency measurement, snoop credit return
+     - 32 entries, dispatch to banks in arrival order, responses, deferred
+       snoop actions and list links, the two snoop-rule checks, latency
+       measurement, snoop credit return
    * - Eviction engine
      - ``chx_evict_engine``
      - victim buffer, write-pull, discard, stale and forwarded data
@@ -424,12 +425,17 @@ link to the next snoop of its list. A line can therefore have as many
 deferred snoops as the snoop engine has entries.
 
 A deferred snoop that needs no data only lowers the line (S or E to S or I).
-It takes the position of the youngest deferred snoop still pending, or the
-head of the wait list when there is none, so it is performed right after the
-fill and before any waiting operation replays. A deferred snoop that needs
-data (the line is or will be M, including writes that replay first) keeps its
-place in the wait list, behind the operations that joined before it and
-ahead of those that joined after it. A snoop deferred before the entry's
+When it meets a fill that has not yet been issued, and no deferred snoop of
+the entry is pending or in flight, it is folded into the fill. The fill then
+installs the state the snoop leaves, and the snoop joins no list. Its engine
+entry records the tracker entry and is freed when that entry's fill, fill
+error or grant has been performed. Any other deferred snoop without data
+takes the position of the youngest deferred snoop still pending, or the head
+of the wait list when there is none, so it is performed right after the fill
+or that snoop and before any waiting operation replays. A deferred snoop that
+needs data (the line is or will be M, including writes that replay first)
+keeps its place in the wait list, behind the operations that joined before it
+and ahead of those that joined after it. A snoop deferred before the entry's
 fill also waits for the fill. Positions never decrease along a list, so the
 entry compares only the head's position with its wait list. When they are
 equal, the entry sends the head as a ``TOP_SNOOP`` operation, and the
@@ -454,7 +460,7 @@ so every link that is read was written in an earlier cycle.
    * - ``trk_snp_link_valid_o``, ``trk_snp_link_o``
      - tracker to engine, one a bank
      - a deferred snoop's action, and the list tail it follows when the list
-       was not empty
+       was not empty, or the tracker entry whose fill it is folded into
    * - ``trk_snp_next_idx_o``
      - tracker to engine, one a bank
      - the snoop that has just left its list
@@ -464,14 +470,18 @@ so every link that is read was written in an earlier cycle.
    * - ``trk_snp_done_valid_o``, ``trk_snp_done_idx_o``
      - tracker to engine, one a bank
      - the bank has performed a ``TOP_SNOOP`` operation
+   * - ``trk_snp_fill_valid_o``, ``trk_snp_fill_idx_o``
+     - tracker to engine, one a bank
+     - the bank has performed the fill, fill error or grant of a tracker
+       entry, and so every snoop folded into it
 
 None of these has a handshake, so the lists never hold a snoop or its
 response back.
 
 While any deferred snoop of an entry is pending or in flight, later snoops to
 the line are answered from the entry's effective state (the state that the
-youngest deferred snoop leaves), never from the way, and the entry is not
-freed.
+youngest deferred snoop leaves, which the entry keeps in its grant state),
+never from the way, and the entry is not freed.
 
 Snoop engine
 ------------
@@ -488,11 +498,12 @@ taken, its data has been sent if the response carries data, and its deferred
 action has been performed in the bank if the snoop was deferred. Resolve
 marks a deferred snoop in its result to the engine
 (``bank_snp_result_o.deferred``), so the engine knows it before the response
-can leave. The tracker reports each ``TOP_SNOOP`` operation that the bank has
-performed. A deferred snoop's entry is never freed by its response alone,
-because a freed entry could be taken by a snoop to another line while it is
-still linked, which would join the two lists. An entry's link and action are
-cleared when it is allocated.
+can leave. The tracker reports each ``TOP_SNOOP`` operation and each fill
+that the bank has performed. A deferred snoop's entry is never freed by its
+response alone, because a freed entry could be taken by a snoop to another
+line while it is still linked, which would join the two lists, and the line
+could keep a state above the one the host was told. An entry's link, action
+and fill are cleared when it is allocated.
 
 The engine reports the latency of every response as seen at the ports, from
 the cycle the snoop was accepted on ``h2d_req`` to the cycle its response is

@@ -188,9 +188,10 @@ t+1. The device returns a snoop credit only after the snoop's response,
 and its data if it has any, have been sent, so you never have more than 32
 snoops in the device. A snoop answered between a grant and its data is
 complete only when the data has arrived and the snoop's state change has
-been made, so its credit can return long after its response. The device
-returns at most one snoop credit a cycle, and usually within three cycles of
-the last of these events. It returns a grant credit
+been made, so its credit can return long after its response. You must
+therefore never make the data of a granted request wait for a snoop credit.
+The device returns at most one snoop credit a cycle, and usually within three
+cycles of the last of these events. It returns a grant credit
 two cycles after the grant was accepted,
 and a data credit in the cycle after the line has been taken from the fill
 buffer. A device-to-host message leaves only with a credit in hand, one a

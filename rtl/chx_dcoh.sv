@@ -172,6 +172,14 @@ module chx_dcoh
   trk_idx_t                       axi_trk_pull_done_idx;
   logic                           trk_snp_grant_valid;
   line_addr_t                     trk_snp_grant_line;
+  logic          [     BANKS-1:0] trk_snp_link_valid;
+  snp_link_t     [     BANKS-1:0] trk_snp_link;
+  snp_idx_t      [     BANKS-1:0] trk_snp_next_idx;
+  snp_head_t     [     BANKS-1:0] snp_trk_next;
+  logic          [     BANKS-1:0] trk_snp_done_valid;
+  snp_idx_t      [     BANKS-1:0] trk_snp_done_idx;
+  logic          [     BANKS-1:0] trk_snp_fill_valid;
+  trk_idx_t      [     BANKS-1:0] trk_snp_fill_idx;
 
   // Violations and statistics
   violation_t                     hif_ctl_vio;
@@ -350,6 +358,14 @@ module chx_dcoh
       .axi_trk_pull_done_idx_i     (axi_trk_pull_done_idx),
       .trk_snp_grant_valid_o       (trk_snp_grant_valid),
       .trk_snp_grant_line_o        (trk_snp_grant_line),
+      .trk_snp_link_valid_o        (trk_snp_link_valid),
+      .trk_snp_link_o              (trk_snp_link),
+      .trk_snp_next_idx_o          (trk_snp_next_idx),
+      .snp_trk_next_i              (snp_trk_next),
+      .trk_snp_done_valid_o        (trk_snp_done_valid),
+      .trk_snp_done_idx_o          (trk_snp_done_idx),
+      .trk_snp_fill_valid_o        (trk_snp_fill_valid),
+      .trk_snp_fill_idx_o          (trk_snp_fill_idx),
       .ctl_trk_drain_active_i      (ctl_drain_active),
       .ctl_trk_drain_range_i       (ctl_drain_range),
       .trk_ctl_range_busy_o        (trk_ctl_range_busy),
@@ -379,6 +395,14 @@ module chx_dcoh
       .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx),
       .trk_snp_grant_valid_i    (trk_snp_grant_valid),
       .trk_snp_grant_line_i     (trk_snp_grant_line),
+      .trk_snp_link_valid_i     (trk_snp_link_valid),
+      .trk_snp_link_i           (trk_snp_link),
+      .trk_snp_next_idx_i       (trk_snp_next_idx),
+      .snp_trk_next_o           (snp_trk_next),
+      .trk_snp_done_valid_i     (trk_snp_done_valid),
+      .trk_snp_done_idx_i       (trk_snp_done_idx),
+      .trk_snp_fill_valid_i     (trk_snp_fill_valid),
+      .trk_snp_fill_idx_i       (trk_snp_fill_idx),
       .snp_ctl_latency_valid_o  (snp_ctl_latency_valid),
       .snp_ctl_latency_o        (snp_ctl_latency),
       .snp_ctl_vio_o            (snp_ctl_vio),

@@ -40,6 +40,7 @@ package chx_pkg;
   localparam int unsigned SLOT_W = 6;
   localparam int unsigned SNP_DATA_FIFO_DEPTH = SNP_ENTRIES;
   localparam int unsigned SNP_AGE_W = 8;
+  localparam int unsigned TRK_LIST_W = 8;
 
   // AXI
   localparam int unsigned AXI_ID_W = 6;
@@ -87,6 +88,7 @@ package chx_pkg;
   typedef logic [HTX_W-1:0] htx_t;
   typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [SNP_AGE_W-1:0] snp_age_t;
+  typedef logic [TRK_LIST_W-1:0] list_pos_t;
   typedef logic [AXI_ID_W-1:0] axi_id_t;
 
   // Way state, in flops beside the tag RAM
@@ -462,9 +464,37 @@ package chx_pkg;
     uqid_t snoop_uqid;
     logic snoop_data;
     go_state_e snoop_state;
+    logic snoop_done_valid;
+    snp_idx_t snoop_done_idx;
     logic upgrade_lost_valid;
     trk_idx_t upgrade_lost_idx;
   } rsv_trk_t;
+
+  // Deferred snoop action, kept in the snoop's engine entry
+  typedef struct packed {
+    list_pos_t position;
+    logic data;
+    go_state_e state;
+  } snp_action_t;
+
+  // Deferred snoop linked behind its list tail, or folded into its entry's fill, tracker to
+  // snoop engine
+  typedef struct packed {
+    snp_idx_t idx;
+    logic fold;
+    trk_idx_t owner;
+    logic prev_valid;
+    snp_idx_t prev;
+    snp_action_t action;
+  } snp_link_t;
+
+  // Head of a deferred snoop list, snoop engine to tracker
+  typedef struct packed {
+    snp_idx_t idx;
+    snp_opcode_e opcode;
+    uqid_t uqid;
+    snp_action_t action;
+  } snp_head_t;
 
   // Snoop resolution, bank to snoop engine
   typedef enum logic [1:0] {
@@ -478,6 +508,7 @@ package chx_pkg;
     snp_idx_t idx;
     d2h_rsp_opcode_e opcode;
     snp_data_src_e data_src;
+    logic deferred;
   } snp_result_t;
 
   // Snoop data leaving a bank or the victim buffer

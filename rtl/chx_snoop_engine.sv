@@ -22,6 +22,14 @@ module chx_snoop_engine
     input  snp_idx_t                 hif_snp_data_sent_idx_i,
     input  logic                     trk_snp_grant_valid_i,
     input  line_addr_t               trk_snp_grant_line_i,
+    input  logic         [BANKS-1:0] trk_snp_link_valid_i,
+    input  snp_link_t    [BANKS-1:0] trk_snp_link_i,
+    input  snp_idx_t     [BANKS-1:0] trk_snp_next_idx_i,
+    output snp_head_t    [BANKS-1:0] snp_trk_next_o,
+    input  logic         [BANKS-1:0] trk_snp_done_valid_i,
+    input  snp_idx_t     [BANKS-1:0] trk_snp_done_idx_i,
+    input  logic         [BANKS-1:0] trk_snp_fill_valid_i,
+    input  trk_idx_t     [BANKS-1:0] trk_snp_fill_idx_i,
     output logic                     snp_ctl_latency_valid_o,
     output logic         [      7:0] snp_ctl_latency_o,
     output violation_t               snp_ctl_vio_o,
@@ -44,6 +52,16 @@ module chx_snoop_engine
   htx_t            [     SNP_ENTRIES-1:0]                   entry_htx_q;
   uqid_t           [     SNP_ENTRIES-1:0]                   entry_uqid_q;
   snp_opcode_e     [     SNP_ENTRIES-1:0]                   entry_opcode_q;
+  logic            [     SNP_ENTRIES-1:0]                   entry_deferred_q;
+  logic            [     SNP_ENTRIES-1:0]                   entry_performed_q;
+  logic            [     SNP_ENTRIES-1:0]                   entry_fold_q;
+  trk_idx_t        [     SNP_ENTRIES-1:0]                   entry_owner_q;
+  // Whether an entry has a successor is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [     SNP_ENTRIES-1:0]                   entry_linked_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  snp_idx_t        [     SNP_ENTRIES-1:0]                   entry_next_q;
+  snp_action_t     [     SNP_ENTRIES-1:0]                   entry_action_q;
   snp_op_t         [     SNP_ENTRIES-1:0]                   entry_op;
   logic            [     SNP_ENTRIES-1:0]                   entry_open;
 
@@ -62,6 +80,8 @@ module chx_snoop_engine
 
   // Results, responses and data
   logic            [     SNP_ENTRIES-1:0]                   result_data_onehot;
+  logic            [     SNP_ENTRIES-1:0]                   result_deferred_onehot;
+  logic            [     SNP_ENTRIES-1:0]                   performed_onehot;
   snp_idx_t        [           BANKS-1:0]                   result_idx;
   d2h_rsp_opcode_e [           BANKS-1:0]                   result_opcode;
   logic                                                     rsp_valid;
@@ -73,8 +93,7 @@ module chx_snoop_engine
   logic            [     SNP_ENTRIES-1:0]                   entry_retire;
 
   // Credits of freed entries
-  logic                                                     rsp_retire;
-  logic                                                     data_retire;
+  logic            [CreditCountWidth-1:0]                   retire_count;
   logic            [CreditCountWidth-1:0]                   credit_total;
   logic            [CreditCountWidth-1:0]                   credit_pending_q;
   logic                                                     credit_valid_q;
@@ -121,10 +140,24 @@ module chx_snoop_engine
 
   always_comb begin
     result_data_onehot = '0;
+    result_deferred_onehot = '0;
+    performed_onehot = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (bank_snp_result_valid_i[bank]) begin
         if (bank_snp_result_i[bank].data_src != SNP_DATA_NONE) begin
           result_data_onehot[bank_snp_result_i[bank].idx] = 1'b1;
+        end
+        if (bank_snp_result_i[bank].deferred) begin
+          result_deferred_onehot[bank_snp_result_i[bank].idx] = 1'b1;
+        end
+      end
+      if (trk_snp_done_valid_i[bank]) begin
+        performed_onehot[trk_snp_done_idx_i[bank]] = 1'b1;
+      end
+      for (int unsigned entry = 0; entry < SNP_ENTRIES; entry++) begin
+        if (trk_snp_fill_valid_i[bank] && entry_valid_q[entry] && entry_fold_q[entry] &&
+            !entry_performed_q[entry] && (entry_owner_q[entry] == trk_snp_fill_idx_i[bank])) begin
+          performed_onehot[entry] = 1'b1;
         end
       end
     end
@@ -139,16 +172,22 @@ module chx_snoop_engine
     data_sent_onehot[hif_snp_data_sent_idx_i] = hif_snp_data_sent_valid_i;
   end
 
-  // An entry retires once its response has left and any data has been sent, in either order
+  // An entry retires once its response has left, any data has been sent and any deferred action
+  // has been performed, in any order
   for (genvar entry = 0; entry < SNP_ENTRIES; entry++) begin : g_entry
     logic answered;
     logic data_wait;
     logic data_sent;
+    logic deferred;
+    logic performed;
 
     assign answered = entry_answered_q[entry] || rsp_onehot[entry];
     assign data_wait = entry_data_wait_q[entry] || result_data_onehot[entry];
     assign data_sent = entry_data_sent_q[entry] || data_sent_onehot[entry];
-    assign entry_retire[entry] = entry_valid_q[entry] && answered && (!data_wait || data_sent);
+    assign deferred = entry_deferred_q[entry] || result_deferred_onehot[entry];
+    assign performed = entry_performed_q[entry] || performed_onehot[entry];
+    assign entry_retire[entry] = entry_valid_q[entry] && answered && (!data_wait || data_sent) &&
+        (!deferred || performed);
     assign entry_open[entry] = entry_valid_q[entry] && !entry_answered_q[entry];
 
     // Track the entry status
@@ -158,24 +197,69 @@ module chx_snoop_engine
         entry_answered_q[entry] <= 1'b0;
         entry_data_wait_q[entry] <= 1'b0;
         entry_data_sent_q[entry] <= 1'b0;
+        entry_deferred_q[entry] <= 1'b0;
+        entry_performed_q[entry] <= 1'b0;
         entry_age_q[entry] <= '0;
       end else if (accept_onehot[entry]) begin
         entry_valid_q[entry] <= 1'b1;
         entry_answered_q[entry] <= 1'b0;
         entry_data_wait_q[entry] <= 1'b0;
         entry_data_sent_q[entry] <= 1'b0;
+        entry_deferred_q[entry] <= 1'b0;
+        entry_performed_q[entry] <= 1'b0;
         entry_age_q[entry] <= accept_age;
       end else if (entry_retire[entry]) begin
         entry_valid_q[entry] <= 1'b0;
         entry_answered_q[entry] <= 1'b0;
         entry_data_wait_q[entry] <= 1'b0;
         entry_data_sent_q[entry] <= 1'b0;
+        entry_deferred_q[entry] <= 1'b0;
+        entry_performed_q[entry] <= 1'b0;
       end else if (entry_valid_q[entry]) begin
         entry_answered_q[entry]  <= answered;
         entry_data_wait_q[entry] <= data_wait;
         entry_data_sent_q[entry] <= data_sent;
+        entry_deferred_q[entry]  <= deferred;
+        entry_performed_q[entry] <= performed;
         if (!entry_answered_q[entry] && entry_age_q[entry] != LatencyMax) begin
           entry_age_q[entry] <= entry_age_q[entry] + 1'b1;
+        end
+      end
+    end
+
+    // Keep the deferred action and the link to the next snoop of the list, or the entry whose
+    // fill performs a folded snoop; a new snoop starts with neither
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_linked_q[entry] <= 1'b0;
+        entry_next_q[entry]   <= '0;
+        entry_fold_q[entry]   <= 1'b0;
+        entry_owner_q[entry]  <= '0;
+      end else if (accept_onehot[entry]) begin
+        entry_linked_q[entry] <= 1'b0;
+        entry_next_q[entry]   <= '0;
+        entry_fold_q[entry]   <= 1'b0;
+        entry_owner_q[entry]  <= '0;
+      end else begin
+        for (int unsigned bank = 0; bank < BANKS; bank++) begin
+          if (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].fold &&
+              (trk_snp_link_i[bank].idx == snp_idx_t'(entry))) begin
+            entry_fold_q[entry]  <= 1'b1;
+            entry_owner_q[entry] <= trk_snp_link_i[bank].owner;
+          end
+          if (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].prev_valid &&
+              (trk_snp_link_i[bank].prev == snp_idx_t'(entry))) begin
+            entry_linked_q[entry] <= 1'b1;
+            entry_next_q[entry]   <= trk_snp_link_i[bank].idx;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (trk_snp_link_valid_i[bank] && (trk_snp_link_i[bank].idx == snp_idx_t'(entry))) begin
+          entry_action_q[entry] <= trk_snp_link_i[bank].action;
         end
       end
     end
@@ -196,14 +280,26 @@ module chx_snoop_engine
     assign entry_op[entry].line = entry_line_q[entry];
   end
 
-  // Entries retire only on their response or their data, at most one of each a cycle
-  assign rsp_retire = rsp_fire && entry_retire[rsp_idx];
-  assign data_retire = hif_snp_data_sent_valid_i && entry_retire[hif_snp_data_sent_idx_i] &&
-      !(rsp_retire && (rsp_idx == hif_snp_data_sent_idx_i));
+  // Read the successor of a snoop that has just left its list
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_next
+    snp_idx_t next_idx;
+
+    assign next_idx = entry_next_q[trk_snp_next_idx_i[bank]];
+    assign snp_trk_next_o[bank].idx = next_idx;
+    assign snp_trk_next_o[bank].opcode = entry_opcode_q[next_idx];
+    assign snp_trk_next_o[bank].uqid = entry_uqid_q[next_idx];
+    assign snp_trk_next_o[bank].action = entry_action_q[next_idx];
+  end
 
   // Return one snoop credit a cycle for each freed entry
-  assign credit_total = credit_pending_q + CreditCountWidth'(rsp_retire) +
-      CreditCountWidth'(data_retire);
+  always_comb begin
+    retire_count = '0;
+    for (int unsigned entry = 0; entry < SNP_ENTRIES; entry++) begin
+      retire_count = retire_count + CreditCountWidth'(entry_retire[entry]);
+    end
+  end
+
+  assign credit_total = credit_pending_q + retire_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

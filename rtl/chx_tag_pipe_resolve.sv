@@ -634,6 +634,10 @@ module chx_tag_pipe_resolve
         result.upgrade_lost_valid = 1'b1;
         result.upgrade_lost_idx   = tracker_op_i.idx;
       end
+      if (op_tracker_i && (tracker_kind == TOP_SNOOP)) begin
+        result.snoop_done_valid = 1'b1;
+        result.snoop_done_idx   = tracker_op_i.snoop_idx;
+      end
     end
   end
 
@@ -660,7 +664,8 @@ module chx_tag_pipe_resolve
   assign snoop_result_o = '{
           idx: snoop_op_i.idx,
           opcode: snoop_response,
-          data_src: snoop_data_src
+          data_src: snoop_data_src,
+          deferred: snoop_record
       };
 
   // Data array command

@@ -42,6 +42,14 @@ module chx_tracker
     input  trk_idx_t                 axi_trk_pull_done_idx_i,
     output logic                     trk_snp_grant_valid_o,
     output line_addr_t               trk_snp_grant_line_o,
+    output logic         [BANKS-1:0] trk_snp_link_valid_o,
+    output snp_link_t    [BANKS-1:0] trk_snp_link_o,
+    output snp_idx_t     [BANKS-1:0] trk_snp_next_idx_o,
+    input  snp_head_t    [BANKS-1:0] snp_trk_next_i,
+    output logic         [BANKS-1:0] trk_snp_done_valid_o,
+    output snp_idx_t     [BANKS-1:0] trk_snp_done_idx_o,
+    output logic         [BANKS-1:0] trk_snp_fill_valid_o,
+    output trk_idx_t     [BANKS-1:0] trk_snp_fill_idx_o,
     input  logic                     ctl_trk_drain_active_i,
     input  line_range_t  [      1:0] ctl_trk_drain_range_i,
     output logic                     trk_ctl_range_busy_o,
@@ -51,7 +59,7 @@ module chx_tracker
 );
 
   localparam int unsigned WakePeriodWidth = 6;
-  localparam int unsigned VioSources = 2 + BANKS;
+  localparam int unsigned VioSources = 2;
 
   // Entry state, one element an entry
   logic            [    TRK_ENTRIES-1:0] entry_valid;
@@ -94,7 +102,12 @@ module chx_tracker
   snp_opcode_e     [    TRK_ENTRIES-1:0] entry_snoop_opcode;
   uqid_t           [    TRK_ENTRIES-1:0] entry_snoop_uqid;
   go_state_e       [    TRK_ENTRIES-1:0] entry_snoop_state;
-  logic            [    TRK_ENTRIES-1:0] entry_snoop_overflow;
+  logic            [    TRK_ENTRIES-1:0] entry_snoop_listed;
+  logic            [    TRK_ENTRIES-1:0] entry_snoop_more;
+  snp_idx_t        [    TRK_ENTRIES-1:0] entry_snoop_tail;
+  list_pos_t       [    TRK_ENTRIES-1:0] entry_snoop_position;
+  logic            [    TRK_ENTRIES-1:0] entry_snoop_fold;
+  logic            [    TRK_ENTRIES-1:0] entry_fill_performed;
   logic            [    TRK_ENTRIES-1:0] entry_free;
   logic            [    TRK_ENTRIES-1:0] entry_free_at_done;
 
@@ -103,6 +116,10 @@ module chx_tracker
   trk_idx_t        [          BANKS-1:0] new_request_idx;
   d2h_req_opcode_e [          BANKS-1:0] new_request_opcode;
   line_addr_t      [          BANKS-1:0] new_request_line;
+
+  // Head loads of the deferred snoop lists, one a bank
+  logic            [          BANKS-1:0] snoop_reload_valid;
+  trk_idx_t        [          BANKS-1:0] snoop_reload_entry;
 
   // Token bookkeeping
   logic            [    TRK_ENTRIES-1:0] entry_settle;
@@ -178,6 +195,8 @@ module chx_tracker
     logic [BANKS-1:0] lost_hit;
     logic [BANKS-1:0] release_hit;
     logic [BANKS-1:0] apply_hit;
+    logic [BANKS-1:0] reload_hit;
+    snp_head_t reload_head;
     // Each event takes only its own fields of the result that names this entry
     /* verilator lint_off UNUSEDSIGNAL */
     rsv_trk_t request_result;
@@ -202,6 +221,7 @@ module chx_tracker
       apply_kind = issue_apply_kind[0];
       apply_from_list = issue_apply_from_list[0];
       apply_next = issue_apply_next[0];
+      reload_head = snp_trk_next_i[0];
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         request_hit[bank] = bank_trk_result_i[bank].request_valid &&
             (bank_trk_result_i[bank].request_idx == trk_idx_t'(entry));
@@ -220,6 +240,8 @@ module chx_tracker
         release_hit[bank] = bank_trk_result_i[bank].release_valid &&
             (bank_trk_result_i[bank].release_idx == trk_idx_t'(entry));
         apply_hit[bank] = issue_apply_valid[bank] && (issue_apply_idx[bank] == trk_idx_t'(entry));
+        reload_hit[bank] = snoop_reload_valid[bank] &&
+            (snoop_reload_entry[bank] == trk_idx_t'(entry));
         if (request_hit[bank]) request_result = bank_trk_result_i[bank];
         if (wait_hit[bank]) wait_result = bank_trk_result_i[bank];
         if (evict_hit[bank]) evict_result = bank_trk_result_i[bank];
@@ -230,6 +252,7 @@ module chx_tracker
           apply_from_list = issue_apply_from_list[bank];
           apply_next = issue_apply_next[bank];
         end
+        if (reload_hit[bank]) reload_head = snp_trk_next_i[bank];
       end
     end
 
@@ -292,6 +315,8 @@ module chx_tracker
         .data_slot_i(hif_trk_data_slot_i),
         .evict_done_i(evb_trk_done_valid_i && (evb_trk_done_idx_i == trk_idx_t'(entry))),
         .write_done_i(axi_trk_pull_done_valid_i && (axi_trk_pull_done_idx_i == trk_idx_t'(entry))),
+        .snoop_reload_i(|reload_hit),
+        .snoop_reload_head_i(reload_head),
         .clean_grant_now_i(clean_grant_now),
         .data_now_i(hif_trk_data_valid_i && (hif_trk_data_cqid_i == trk_idx_t'(entry))),
         .data_now_slot_i(hif_trk_data_slot_i),
@@ -341,7 +366,12 @@ module chx_tracker
         .snoop_head_opcode_o(entry_snoop_opcode[entry]),
         .snoop_head_uqid_o(entry_snoop_uqid[entry]),
         .snoop_head_state_o(entry_snoop_state[entry]),
-        .snoop_overflow_o(entry_snoop_overflow[entry]),
+        .snoop_listed_o(entry_snoop_listed[entry]),
+        .snoop_more_o(entry_snoop_more[entry]),
+        .snoop_tail_o(entry_snoop_tail[entry]),
+        .snoop_position_o(entry_snoop_position[entry]),
+        .snoop_fold_o(entry_snoop_fold[entry]),
+        .fill_performed_o(entry_fill_performed[entry]),
         .free_o(entry_free[entry]),
         .free_at_done_o(entry_free_at_done[entry])
     );
@@ -492,6 +522,32 @@ module chx_tracker
       fill_priority_q <= !fill_priority_q;
     end
   end
+
+  // Deferred snoop lists
+  chx_tracker_snoop_list u_snoop_list (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .result_i               (bank_trk_result_i),
+      .apply_valid_i          (issue_apply_valid),
+      .apply_idx_i            (issue_apply_idx),
+      .apply_kind_i           (issue_apply_kind),
+      .entry_head_idx_i       (entry_snoop_idx),
+      .entry_listed_i         (entry_snoop_listed),
+      .entry_more_i           (entry_snoop_more),
+      .entry_tail_i           (entry_snoop_tail),
+      .entry_position_i       (entry_snoop_position),
+      .entry_fold_i           (entry_snoop_fold),
+      .entry_fill_performed_i (entry_fill_performed),
+      .reload_valid_o         (snoop_reload_valid),
+      .reload_entry_o         (snoop_reload_entry),
+      .trk_snp_link_valid_o   (trk_snp_link_valid_o),
+      .trk_snp_link_o         (trk_snp_link_o),
+      .trk_snp_next_idx_o     (trk_snp_next_idx_o),
+      .trk_snp_done_valid_o   (trk_snp_done_valid_o),
+      .trk_snp_done_idx_o     (trk_snp_done_idx_o),
+      .trk_snp_fill_valid_o   (trk_snp_fill_valid_o),
+      .trk_snp_fill_idx_o     (trk_snp_fill_idx_o)
+  );
 
   // Fill buffer read, at most one bank a cycle, in the cycle after the pick
   always_comb begin
@@ -649,21 +705,8 @@ module chx_tracker
   );
 
   // Violations, one a cycle
-  always_comb begin
-    vio_sources[0] = rsp_vio;
-    vio_sources[1] = data_vio;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      vio_sources[2+bank] = '0;
-      vio_sources[2+bank].valid = bank_trk_result_i[bank].snoop_valid &&
-          entry_snoop_overflow[bank_trk_result_i[bank].snoop_trk_idx];
-      vio_sources[2+bank].kind = VIO_SNOOP_CONFLICT;
-      vio_sources[2+bank].channel = CH_H2D_REQ;
-      vio_sources[2+bank].opcode = 4'(bank_trk_result_i[bank].snoop_opcode);
-      vio_sources[2+bank].tag = bank_trk_result_i[bank].snoop_uqid;
-      vio_sources[2+bank].line_valid = 1'b1;
-      vio_sources[2+bank].line = entry_line[bank_trk_result_i[bank].snoop_trk_idx];
-    end
-  end
+  assign vio_sources[0] = rsp_vio;
+  assign vio_sources[1] = data_vio;
 
   chx_tracker_vio #(
       .SOURCES(VioSources)

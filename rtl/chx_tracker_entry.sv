@@ -61,6 +61,8 @@ module chx_tracker_entry
     input logic         pick_from_list_i,
     input op_ref_t      pick_next_i,
     input logic         wake_i,
+    input logic         snoop_reload_i,
+    input snp_head_t    snoop_reload_head_i,
 
     // Matched by a lookup now in resolve, whose result is not yet applied
     input logic hold_i,
@@ -108,28 +110,21 @@ module chx_tracker_entry
     output snp_opcode_e  snoop_head_opcode_o,
     output uqid_t        snoop_head_uqid_o,
     output go_state_e    snoop_head_state_o,
-    output logic         snoop_overflow_o,
+    output logic         snoop_listed_o,
+    output logic         snoop_more_o,
+    output snp_idx_t     snoop_tail_o,
+    output list_pos_t    snoop_position_o,
+    output logic         snoop_fold_o,
+    output logic         fill_performed_o,
     output logic         free_o,
     output logic         free_at_done_o
 );
 
-  localparam int unsigned CountWidth = 8;
   localparam int unsigned WriteCountWidth = 7;
-  localparam int unsigned SnoopSlots = 4;
+  localparam int unsigned SnoopCountWidth = $clog2(SNP_ENTRIES + 1);
 
-  typedef logic [CountWidth-1:0] list_count_t;
-  typedef logic [$clog2(SnoopSlots)-1:0] snoop_slot_t;
-
-  typedef struct packed {
-    logic        valid;
-    logic        needs_fill;
-    list_count_t position;
-    snp_idx_t    idx;
-    snp_opcode_e opcode;
-    uqid_t       uqid;
-    logic        data;
-    go_state_e   state;
-  } deferred_snoop_t;
+  typedef list_pos_t list_count_t;
+  typedef logic [SnoopCountWidth-1:0] snoop_count_t;
 
   typedef struct packed {
     logic                             valid;
@@ -170,7 +165,11 @@ module chx_tracker_entry
     logic [WriteCountWidth-1:0]       write_count;
     logic                             error_active;
     list_count_t                      error_position;
-    deferred_snoop_t [SnoopSlots-1:0] snoops;
+    snoop_count_t                     snoop_count;
+    snoop_count_t                     snoop_fill_count;
+    snp_head_t                        snoop_head;
+    snp_idx_t                         snoop_tail;
+    list_count_t                      snoop_tail_position;
   } entry_t;
 
   entry_t entry_q;
@@ -197,21 +196,22 @@ module chx_tracker_entry
   logic primary_ready;
   logic list_ready;
   logic free_ready;
-  logic keep_snoop;
-  logic snoop_overflow;
-  snoop_slot_t kept_slot;
-  list_count_t last_snoop_position;
-  deferred_snoop_t new_snoop;
+  logic snoop_pending;
+  logic fill_pending;
+  logic snoop_fold;
+  snp_head_t new_snoop;
 
   // Derived state
   assign list_empty = (entry_q.appended == entry_q.popped);
   assign data_expected = (entry_q.kind == TRK_READ) || (entry_q.kind == TRK_OWN) ||
       ((entry_q.kind == TRK_UPGRADE) && entry_q.upgrade_lost);
-  assign snoop_at_head = entry_q.snoops[0].valid && (entry_q.snoops[0].position == entry_q.popped);
+  assign snoop_pending = (entry_q.snoop_count != '0);
+  assign snoop_at_head = snoop_pending && (entry_q.snoop_head.action.position == entry_q.popped);
 
   // Choose the next operation
-  // The write of a granted upgrade goes before a kept snoop; a waiting entry's retry does not
-  assign snoop_head_ready = snoop_at_head && !entry_q.snoops[0].needs_fill &&
+  // The write of a granted upgrade goes before a kept snoop; a waiting entry's retry does not.
+  // The snoops that wait for the fill are the youngest, so the head waits only when all of them do.
+  assign snoop_head_ready = snoop_at_head && (entry_q.snoop_fill_count != entry_q.snoop_count) &&
       !(entry_q.primary_replay && (entry_q.kind == TRK_REPLAY));
   // A completion may leave in the cycle its grant or data arrives
   assign granted_now = entry_q.granted || clean_grant_now_i;
@@ -268,7 +268,8 @@ module chx_tracker_entry
   // Free once the host transaction and every replay are over
   assign any_event = request_i || wait_i || evict_i || join_i || done_i || snoop_i ||
       upgrade_lost_i || grant_i || evict_pull_i || evict_complete_i || write_pull_i || data_i ||
-      evict_done_i || write_done_i || request_sent_i || write_pull_sent_i || pick_i;
+      evict_done_i || write_done_i || request_sent_i || write_pull_sent_i || pick_i ||
+      snoop_reload_i;
   assign result_event = request_i || wait_i || evict_i || join_i || snoop_i || upgrade_lost_i;
 
   // The done of an entry's last operation frees it at once. The decision uses the registered state
@@ -285,7 +286,7 @@ module chx_tracker_entry
 
   assign free_at_done = entry_p.valid && done_i && !result_event && !pick_i &&
       (kind_after_done == TRK_REPLAY) && (entry_p.appended == entry_p.popped) &&
-      !entry_p.snoops[0].valid &&
+      (entry_p.snoop_count == '0) &&
       !(entry_p.snoop_in_flight && !(entry_p.op_in_flight && (entry_p.op_kind == TOP_SNOOP))) &&
       !(entry_p.op_in_flight ? (completion_done_now ? (entry_p.op_kind == TOP_GRANT) :
                                                      entry_p.primary_replay) :
@@ -293,8 +294,7 @@ module chx_tracker_entry
   assign free_at_done_o = free_at_done && !hold_i;
 
   assign free_ready = entry_q.valid && (entry_q.kind == TRK_REPLAY) && !entry_q.op_in_flight &&
-      list_empty && !entry_q.snoops[0].valid && !entry_q.snoop_in_flight &&
-      !entry_q.primary_replay;
+      list_empty && !snoop_pending && !entry_q.snoop_in_flight && !entry_q.primary_replay;
   assign free_idle = free_ready && !any_event;
 
   // Apply the pick of the previous cycle before this cycle's events, so they see the operation
@@ -329,44 +329,34 @@ module chx_tracker_entry
     end
   end
 
-  // Position of the youngest kept snoop
-  always_comb begin
-    last_snoop_position = entry_p.popped;
-    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
-      if (entry_p.snoops[slot].valid) begin
-        last_snoop_position = entry_p.snoops[slot].position;
-      end
-    end
-  end
+  // A snoop without data that meets a fill not yet issued, with no deferred snoop ahead of it, is
+  // folded into the fill's state and kept in no list
+  assign fill_pending = !entry_p.completion_done &&
+      ((entry_p.kind == TRK_READ) || (entry_p.kind == TRK_OWN) || (entry_p.kind == TRK_UPGRADE));
+  assign snoop_fold = !snoop_data_i && fill_pending && !entry_p.completion_issued &&
+      (entry_p.snoop_count == '0) && !entry_p.snoop_in_flight;
 
-  // Deferred snoops are kept when they carry data, when an older one is kept, or when the
-  // completion operation already left with the old state
-  assign keep_snoop = snoop_data_i || entry_p.snoops[0].valid || entry_p.snoop_in_flight ||
-      entry_p.completion_issued;
-
+  // A deferred snoop with data goes behind every waiting operation. One without data goes right
+  // behind the youngest deferred snoop, or to the head of the wait list when there is none.
   always_comb begin
     new_snoop = '0;
-    new_snoop.valid = 1'b1;
-    new_snoop.needs_fill = !entry_p.completion_done;
-    if (snoop_data_i) begin
-      new_snoop.position = entry_p.appended;
-    end else if (entry_p.snoops[0].valid) begin
-      new_snoop.position = last_snoop_position;
-    end else begin
-      new_snoop.position = entry_p.popped;
-    end
     new_snoop.idx = snoop_idx_i;
     new_snoop.opcode = snoop_opcode_i;
     new_snoop.uqid = snoop_uqid_i;
-    new_snoop.data = snoop_data_i;
-    new_snoop.state = snoop_state_i;
+    new_snoop.action.data = snoop_data_i;
+    new_snoop.action.state = snoop_state_i;
+    if (snoop_data_i) begin
+      new_snoop.action.position = entry_p.appended;
+    end else if (entry_p.snoop_count != '0) begin
+      new_snoop.action.position = entry_p.snoop_tail_position;
+    end else begin
+      new_snoop.action.position = entry_p.popped;
+    end
   end
 
   // Next state
   always_comb begin
     entry_d = entry_p;
-    snoop_overflow = 1'b0;
-    kept_slot = '0;
 
     // Start a new entry or turn a replay into a request or a wait
     if (request_i) begin
@@ -430,13 +420,10 @@ module chx_tracker_entry
       entry_d.request_pending = 1'b1;
     end
 
-    // Pop the head of the picked operation
+    // Pop the head of the picked operation; the next snoop's head arrives in the next cycle
     if (pick_i) begin
       if (entry_p.op_kind == TOP_SNOOP) begin
-        for (int unsigned slot = 0; slot < SnoopSlots - 1; slot++) begin
-          entry_d.snoops[slot] = entry_p.snoops[slot+1];
-        end
-        entry_d.snoops[SnoopSlots-1] = '0;
+        entry_d.snoop_count = entry_p.snoop_count - 1'b1;
       end else if (entry_p.op_from_list) begin
         entry_d.head   = pick_next_i;
         entry_d.popped = entry_p.popped + 1'b1;
@@ -457,9 +444,7 @@ module chx_tracker_entry
           entry_d.completion_done = 1'b1;
           entry_d.kind = TRK_REPLAY;
           entry_d.primary_replay = (entry_p.op_kind == TOP_GRANT);
-          for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
-            entry_d.snoops[slot].needs_fill = 1'b0;
-          end
+          entry_d.snoop_fill_count = '0;
         end
         TOP_SNOOP: begin
           entry_d.snoop_in_flight = 1'b0;
@@ -488,23 +473,26 @@ module chx_tracker_entry
       end
     end
 
-    // Record a snoop that met a granted line before its fill or its waiting writes
+    // Load the head that follows the one picked in the previous cycle
+    if (snoop_reload_i) begin
+      entry_d.snoop_head = snoop_reload_head_i;
+    end
+
+    // Fold or append a snoop that met a granted line before its fill or its waiting writes
     if (snoop_i) begin
       entry_d.grant_state = snoop_state_i;
-      if (!keep_snoop) begin
-        entry_d.fill_state = snoop_state_i;
-      end else if (entry_d.snoops[SnoopSlots-1].valid) begin
-        // A snoop without data sits right behind the youngest kept one, so folding its state
-        // into that one is exact; one with data has no place left
-        entry_d.snoops[SnoopSlots-1].state = snoop_state_i;
-        snoop_overflow = snoop_data_i;
-      end else begin
-        for (int unsigned slot = SnoopSlots; slot > 0; slot--) begin
-          if (!entry_d.snoops[slot-1].valid) begin
-            kept_slot = snoop_slot_t'(slot - 1);
-          end
-        end
-        entry_d.snoops[kept_slot] = new_snoop;
+    end
+    if (snoop_i && snoop_fold) begin
+      entry_d.fill_state = snoop_state_i;
+    end else if (snoop_i) begin
+      if (entry_d.snoop_count == '0) begin
+        entry_d.snoop_head = new_snoop;
+      end
+      entry_d.snoop_tail = snoop_idx_i;
+      entry_d.snoop_tail_position = new_snoop.action.position;
+      entry_d.snoop_count = entry_d.snoop_count + 1'b1;
+      if (fill_pending) begin
+        entry_d.snoop_fill_count = entry_d.snoop_fill_count + 1'b1;
       end
     end
 
@@ -592,8 +580,7 @@ module chx_tracker_entry
   assign line_o = entry_q.line;
   assign granted_o = entry_q.granted;
   assign grant_state_o = entry_q.grant_state;
-  assign data_here_o = entry_q.completion_done && !entry_q.snoops[0].valid &&
-      !entry_q.snoop_in_flight;
+  assign data_here_o = entry_q.completion_done && !snoop_pending && !entry_q.snoop_in_flight;
   assign allocated_o = entry_q.allocated;
   assign way_o = entry_q.way;
   assign vb_valid_o = entry_q.vb_valid;
@@ -601,7 +588,7 @@ module chx_tracker_entry
   assign writes_waiting_o = (entry_q.write_count != '0);
   assign writes_single_o = (entry_q.write_count == WriteCountWidth'(1));
   assign completion_done_o = entry_q.completion_done;
-  assign snoop_queued_o = entry_q.snoops[0].valid;
+  assign snoop_queued_o = snoop_pending;
   assign mode_o = entry_q.mode;
 
   assign opcode_o = entry_q.opcode;
@@ -619,11 +606,17 @@ module chx_tracker_entry
   assign head_o = entry_q.head;
   assign tail_o = entry_q.tail;
   assign list_empty_o = list_empty;
-  assign snoop_head_data_o = entry_q.snoops[0].data;
-  assign snoop_head_idx_o = entry_q.snoops[0].idx;
-  assign snoop_head_opcode_o = entry_q.snoops[0].opcode;
-  assign snoop_head_uqid_o = entry_q.snoops[0].uqid;
-  assign snoop_head_state_o = entry_q.snoops[0].state;
-  assign snoop_overflow_o = snoop_overflow;
+  assign snoop_head_data_o = entry_q.snoop_head.action.data;
+  assign snoop_head_idx_o = entry_q.snoop_head.idx;
+  assign snoop_head_opcode_o = entry_q.snoop_head.opcode;
+  assign snoop_head_uqid_o = entry_q.snoop_head.uqid;
+  assign snoop_head_state_o = entry_q.snoop_head.action.state;
+  assign snoop_listed_o = snoop_pending;
+  assign snoop_more_o = (entry_q.snoop_count > snoop_count_t'(1));
+  assign snoop_tail_o = entry_q.snoop_tail;
+  assign snoop_position_o = new_snoop.action.position;
+  assign snoop_fold_o = snoop_fold;
+  assign fill_performed_o = done_i && ((entry_q.op_kind == TOP_FILL) ||
+      (entry_q.op_kind == TOP_FILL_ERR) || (entry_q.op_kind == TOP_GRANT));
 
 endmodule

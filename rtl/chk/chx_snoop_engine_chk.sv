@@ -18,6 +18,11 @@ module chx_snoop_engine_chk
     input logic                          hif_snp_rsp_ready_i,
     input logic                          hif_snp_data_sent_valid_i,
     input snp_idx_t                      hif_snp_data_sent_idx_i,
+    input logic        [      BANKS-1:0] trk_snp_link_valid_i,
+    input snp_link_t   [      BANKS-1:0] trk_snp_link_i,
+    input logic        [      BANKS-1:0] trk_snp_done_valid_i,
+    input snp_idx_t    [      BANKS-1:0] trk_snp_done_idx_i,
+    input logic        [      BANKS-1:0] trk_snp_fill_valid_i,
     input logic                          snp_ctl_latency_valid_o,
     input logic                          snp_ctl_vio_valid,
     input vio_type_e                     snp_ctl_vio_kind,
@@ -25,10 +30,16 @@ module chx_snoop_engine_chk
     input logic        [SNP_ENTRIES-1:0] entry_answered_q,
     input logic        [SNP_ENTRIES-1:0] entry_data_wait_q,
     input logic        [SNP_ENTRIES-1:0] entry_data_sent_q,
+    input logic        [SNP_ENTRIES-1:0] entry_deferred_q,
+    input logic        [SNP_ENTRIES-1:0] entry_performed_q,
+    input logic        [SNP_ENTRIES-1:0] entry_linked_q,
+    input logic        [SNP_ENTRIES-1:0] entry_fold_q,
+    input snp_idx_t    [SNP_ENTRIES-1:0] entry_next_q,
+    input logic        [SNP_ENTRIES-1:0] accept_onehot,
+    input logic        [SNP_ENTRIES-1:0] result_deferred_onehot,
+    input logic        [SNP_ENTRIES-1:0] performed_onehot,
     input snp_idx_t                      rsp_idx,
     input logic        [SNP_ENTRIES-1:0] entry_retire,
-    input logic                          rsp_retire,
-    input logic                          data_retire,
     input logic        [            5:0] credit_pending_q,
     input logic                          snp_hif_req_credit_o
 );
@@ -37,6 +48,55 @@ module chx_snoop_engine_chk
   endclocking
 
   default disable iff (!rst_ni);
+
+  logic [SNP_ENTRIES-1:0] live_q;
+  logic [SNP_ENTRIES-1:0] responded_q;
+  logic [SNP_ENTRIES-1:0] listed_q;
+  logic [SNP_ENTRIES-1:0] rsp_fire_onehot;
+  logic [SNP_ENTRIES-1:0] predecessors[SNP_ENTRIES];
+  logic [31:0] accepted_q;
+  logic [31:0] credits_q;
+
+  // Shadow each entry from acceptance to retirement: response given, deferred action pending
+  always_comb begin
+    rsp_fire_onehot = '0;
+    rsp_fire_onehot[rsp_idx] = snp_hif_rsp_valid_o && hif_snp_rsp_ready_i;
+  end
+
+  // Find the linked entries that point at each entry
+  always_comb begin
+    for (int unsigned target = 0; target < SNP_ENTRIES; target++) begin
+      for (int unsigned entry = 0; entry < SNP_ENTRIES; entry++) begin
+        predecessors[target][entry] = entry_valid_q[entry] && entry_linked_q[entry] &&
+            (entry_next_q[entry] == snp_idx_t'(target));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      responded_q <= '0;
+      listed_q <= '0;
+      accepted_q <= '0;
+      credits_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < SNP_ENTRIES; entry++) begin
+        if (accept_onehot[entry]) begin
+          live_q[entry] <= 1'b1;
+          responded_q[entry] <= 1'b0;
+          listed_q[entry] <= 1'b0;
+        end else begin
+          if (entry_retire[entry]) live_q[entry] <= 1'b0;
+          if (rsp_fire_onehot[entry]) responded_q[entry] <= 1'b1;
+          if (result_deferred_onehot[entry]) listed_q[entry] <= 1'b1;
+          if (performed_onehot[entry]) listed_q[entry] <= 1'b0;
+        end
+      end
+      accepted_q <= accepted_q + 32'(hif_snp_req_valid_i && snp_hif_req_ready_o);
+      credits_q  <= credits_q + 32'(snp_hif_req_credit_o);
+    end
+  end
 
   // Snoops are taken only into a free entry
   a_accept_free :
@@ -136,11 +196,99 @@ module chx_snoop_engine_chk
   c_latency :
   cover property (snp_ctl_latency_valid_o);
 
-  // Every freed entry gives back exactly one snoop credit
-  a_retire_counted :
-  assert property ($countones(entry_retire) == (32'(rsp_retire) + 32'(data_retire)));
+  // Every accepted snoop is answered exactly once and frees its entry exactly once
+  for (genvar entry = 0; entry < SNP_ENTRIES; entry++) begin : g_entry
+    a_accept_dead :
+    assert property (accept_onehot[entry] |-> !live_q[entry] && !listed_q[entry]);
+    c_accept_reused :
+    cover property (entry_retire[entry] ##1 accept_onehot[entry]);
+
+    a_response_once :
+    assert property (rsp_fire_onehot[entry] |-> live_q[entry] && !responded_q[entry]);
+    c_response_once :
+    cover property (rsp_fire_onehot[entry] && entry_retire[entry]);
+
+    a_retire_answered :
+    assert property (entry_retire[entry] |->
+        live_q[entry] && (responded_q[entry] || rsp_fire_onehot[entry]));
+    c_retire_on_data :
+    cover property (entry_retire[entry] && responded_q[entry] && !performed_onehot[entry]);
+
+    // A deferred snoop's entry frees only after the bank has performed its action
+    a_retire_performed :
+    assert property (entry_retire[entry] |-> !listed_q[entry] || performed_onehot[entry]);
+    c_retire_performed :
+    cover property (entry_retire[entry] && listed_q[entry] && performed_onehot[entry] &&
+        responded_q[entry]);
+    c_performed_first :
+    cover property (performed_onehot[entry] && !responded_q[entry]);
+
+    // A linked entry's successor is a live deferred snoop not yet performed
+    a_link_live :
+    assert property (entry_valid_q[entry] && entry_linked_q[entry] && !entry_performed_q[entry]
+        |-> entry_valid_q[entry_next_q[entry]] && listed_q[entry_next_q[entry]] &&
+        (entry_next_q[entry] != snp_idx_t'(entry)));
+    c_link_chain :
+    cover property (entry_valid_q[entry] && entry_linked_q[entry] && !entry_performed_q[entry] &&
+        entry_linked_q[entry_next_q[entry]] && !entry_performed_q[entry_next_q[entry]]);
+
+    // A list is performed in arrival order
+    a_perform_order :
+    assert property (performed_onehot[entry] |->
+        listed_q[entry] && !(|(predecessors[entry] & ~entry_performed_q)));
+    c_perform_after_predecessor :
+    cover property (performed_onehot[entry] && (|predecessors[entry]));
+  end
+
+  // Links name a deferred snoop and a tail that has no successor yet
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_link
+    a_link_deferred :
+    assert property (trk_snp_link_valid_i[bank] |->
+        entry_valid_q[trk_snp_link_i[bank].idx] && !entry_performed_q[trk_snp_link_i[bank].idx] &&
+        (listed_q[trk_snp_link_i[bank].idx] || result_deferred_onehot[trk_snp_link_i[bank].idx]));
+    c_link_first :
+    cover property (trk_snp_link_valid_i[bank] && !trk_snp_link_i[bank].prev_valid);
+
+    a_link_fold :
+    assert property (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].fold |->
+        !trk_snp_link_i[bank].prev_valid && !trk_snp_link_i[bank].action.data);
+    c_link_fold :
+    cover property (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].fold);
+
+    a_link_tail :
+    assert property (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].prev_valid |->
+        entry_valid_q[trk_snp_link_i[bank].prev] && listed_q[trk_snp_link_i[bank].prev] &&
+        !entry_performed_q[trk_snp_link_i[bank].prev] &&
+        !entry_linked_q[trk_snp_link_i[bank].prev] &&
+        (trk_snp_link_i[bank].prev != trk_snp_link_i[bank].idx));
+    c_link_behind :
+    cover property (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].prev_valid);
+
+    a_done_listed :
+    assert property (trk_snp_done_valid_i[bank] |->
+        entry_valid_q[trk_snp_done_idx_i[bank]] && listed_q[trk_snp_done_idx_i[bank]] &&
+        !entry_performed_q[trk_snp_done_idx_i[bank]]);
+    c_done_data :
+    cover property (trk_snp_done_valid_i[bank] && entry_data_wait_q[trk_snp_done_idx_i[bank]]);
+
+    c_fill_two_folded :
+    cover property (trk_snp_fill_valid_i[bank] && ($countones(performed_onehot & entry_fold_q) > 1));
+  end
+
+  c_links_together :
+  cover property (&trk_snp_link_valid_i);
+  c_done_together :
+  cover property (&trk_snp_done_valid_i);
+
+  // Every accepted snoop returns exactly one credit: the ones not yet returned are live,
+  // pending or on the wire
+  a_credit_per_snoop :
+  assert property ((accepted_q - credits_q) ==
+      ($countones(entry_valid_q) + 32'(credit_pending_q) + 32'(snp_hif_req_credit_o)));
+  c_credit_per_snoop :
+  cover property ((accepted_q - credits_q) == 32'(SNP_ENTRIES));
   c_retire_two :
-  cover property (rsp_retire && data_retire);
+  cover property ($countones(entry_retire) > 1);
 
   a_credit_bound :
   assert property (32'(credit_pending_q) + 32'(snp_hif_req_credit_o) + $countones(
@@ -181,6 +329,11 @@ bind chx_snoop_engine chx_snoop_engine_chk u_chx_snoop_engine_chk (
     .hif_snp_rsp_ready_i      (hif_snp_rsp_ready_i),
     .hif_snp_data_sent_valid_i(hif_snp_data_sent_valid_i),
     .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx_i),
+    .trk_snp_link_valid_i     (trk_snp_link_valid_i),
+    .trk_snp_link_i           (trk_snp_link_i),
+    .trk_snp_done_valid_i     (trk_snp_done_valid_i),
+    .trk_snp_done_idx_i       (trk_snp_done_idx_i),
+    .trk_snp_fill_valid_i     (trk_snp_fill_valid_i),
     .snp_ctl_latency_valid_o  (snp_ctl_latency_valid_o),
     .snp_ctl_vio_valid        (snp_ctl_vio_o.valid),
     .snp_ctl_vio_kind         (snp_ctl_vio_o.kind),
@@ -188,10 +341,16 @@ bind chx_snoop_engine chx_snoop_engine_chk u_chx_snoop_engine_chk (
     .entry_answered_q         (entry_answered_q),
     .entry_data_wait_q        (entry_data_wait_q),
     .entry_data_sent_q        (entry_data_sent_q),
+    .entry_deferred_q         (entry_deferred_q),
+    .entry_performed_q        (entry_performed_q),
+    .entry_linked_q           (entry_linked_q),
+    .entry_fold_q             (entry_fold_q),
+    .entry_next_q             (entry_next_q),
+    .accept_onehot            (accept_onehot),
+    .result_deferred_onehot   (result_deferred_onehot),
+    .performed_onehot         (performed_onehot),
     .rsp_idx                  (rsp_idx),
     .entry_retire             (entry_retire),
-    .rsp_retire               (rsp_retire),
-    .data_retire              (data_retire),
     .credit_pending_q         (credit_pending_q),
     .snp_hif_req_credit_o     (snp_hif_req_credit_o)
 );

@@ -15,11 +15,13 @@ module chx_tracker_entry_chk
     input logic            pick_i,
     input logic            op_ready_o,
     input logic            free_o,
+    input logic            pick_snoop,
     input logic            list_empty_o,
     input logic            data_i,
     input logic            grant_i,
     input logic            snoop_i,
-    input logic            snoop_overflow_o,
+    input logic            snoop_data_i,
+    input logic            snoop_reload_i,
     input logic            clean_grant_now_i,
     input logic            grant_error_i,
     input logic            data_arriving,
@@ -34,7 +36,14 @@ module chx_tracker_entry_chk
     input logic            op_in_flight,
     input logic            op_write,
     input logic      [6:0] write_count,
-    input logic      [7:0] list_length
+    input logic      [7:0] list_length,
+    input logic            snoop_in_flight,
+    input logic      [5:0] snoop_count,
+    input logic      [5:0] snoop_fill_count,
+    input list_pos_t       popped,
+    input list_pos_t       snoop_tail_position,
+    input list_pos_t       snoop_head_position,
+    input list_pos_t       snoop_position_o
 );
 
   localparam int unsigned ListLimit = RDB_ENTRIES + WDB_ENTRIES;
@@ -87,7 +96,7 @@ module chx_tracker_entry_chk
   c_grant_first :
   cover property (grant_i && (kind_o == TRK_READ) ##[1:$] data_i);
 
-  // Snoops kept past the two slots
+  // Free only when idle
   a_free_only_idle :
   assert property (free_o |-> list_empty_o && (!op_in_flight || done_i));
   c_free_at_done :
@@ -118,8 +127,44 @@ module chx_tracker_entry_chk
   assert property (data_arriving |-> data_i);
   c_data_arriving :
   cover property (data_arriving && pick_i);
-  c_snoop_overflow :
-  cover property (snoop_i && snoop_overflow_o);
+
+  // Deferred snoops: the fill waiters are the youngest, positions never decrease along the list,
+  // and a head is loaded only behind one that has just left
+  a_snoop_fill_count :
+  assert property (snoop_fill_count <= snoop_count);
+  c_snoop_fill_wait :
+  cover property (snoop_fill_count > 6'd2);
+
+  a_snoop_count :
+  assert property (snoop_count <= 6'(SNP_ENTRIES));
+  c_snoop_list_long :
+  cover property (snoop_count > 6'd4);
+
+  a_snoop_position :
+  assert property (snoop_i && (snoop_count != '0) |->
+      list_pos_t'(snoop_position_o - popped) >= list_pos_t'(snoop_tail_position - popped));
+  c_snoop_data_behind :
+  cover property (snoop_i && snoop_data_i && (snoop_count != '0) &&
+      (snoop_position_o != snoop_tail_position));
+
+  a_snoop_reload :
+  assert property (snoop_reload_i |-> snoop_in_flight && (snoop_count != '0));
+  c_snoop_reload :
+  cover property (snoop_reload_i && snoop_i);
+  c_snoop_pop_append :
+  cover property (pick_snoop && (snoop_count == 6'd1) && snoop_i);
+
+  // The wait list never passes a pending snoop, and an entry never frees with one
+  a_snoop_not_passed :
+  assert property ((snoop_count != '0) && !snoop_in_flight |->
+      list_pos_t'(snoop_head_position - popped) <= list_length);
+  c_snoop_waits_behind :
+  cover property ((snoop_count != '0) && (snoop_tail_position != popped));
+
+  a_free_no_snoops :
+  assert property (free_o |-> (snoop_count == '0));
+  c_free_after_snoop :
+  cover property (snoop_in_flight && free_o);
 
 endmodule
 
@@ -136,11 +181,13 @@ bind chx_tracker_entry chx_tracker_entry_chk u_chx_tracker_entry_chk (
     .pick_i           (pick_i),
     .op_ready_o       (op_ready_o),
     .free_o           (free_o),
+    .pick_snoop       (pick_i && (pick_kind_i == TOP_SNOOP)),
     .list_empty_o     (list_empty_o),
     .data_i           (data_i),
     .grant_i          (grant_i),
     .snoop_i          (snoop_i),
-    .snoop_overflow_o (snoop_overflow_o),
+    .snoop_data_i     (snoop_data_i),
+    .snoop_reload_i   (snoop_reload_i),
     .clean_grant_now_i(clean_grant_now_i),
     .grant_error_i    (grant_error_i),
     .data_arriving    (data_arriving),
@@ -155,5 +202,12 @@ bind chx_tracker_entry chx_tracker_entry_chk u_chx_tracker_entry_chk (
     .op_in_flight     (entry_q.op_in_flight),
     .op_write         (entry_q.op_write),
     .write_count      (entry_q.write_count),
-    .list_length      (entry_q.appended - entry_q.popped)
+    .list_length      (entry_q.appended - entry_q.popped),
+    .snoop_in_flight  (entry_q.snoop_in_flight),
+    .snoop_count      (entry_q.snoop_count),
+    .snoop_fill_count (entry_q.snoop_fill_count),
+    .popped           (entry_q.popped),
+    .snoop_tail_position(entry_q.snoop_tail_position),
+    .snoop_head_position(entry_q.snoop_head.action.position),
+    .snoop_position_o (snoop_position_o)
 );

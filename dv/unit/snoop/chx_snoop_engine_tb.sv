@@ -38,12 +38,24 @@ module chx_snoop_engine_tb;
     longint          answer_cycle;
     bit              data_sent;
     bit              freed;
+    bit              deferred;
+    bit              linked;
+    longint          link_cycle;
+    bit              performed;
+    bit              fold;
+    snp_action_t     action;
   } snoop_t;
 
   typedef struct {
     int     uid;
     longint due;
   } timed_t;
+
+  // Successor read of a snoop that has just left its list
+  typedef struct {
+    int uid;
+    int next_uid;
+  } read_t;
 
   typedef struct {
     vio_type_e  kind;
@@ -72,6 +84,14 @@ module chx_snoop_engine_tb;
   snp_idx_t hif_snp_data_sent_idx;
   logic trk_snp_grant_valid;
   line_addr_t trk_snp_grant_line;
+  logic [BANKS-1:0] trk_snp_link_valid;
+  snp_link_t [BANKS-1:0] trk_snp_link;
+  snp_idx_t [BANKS-1:0] trk_snp_next_idx;
+  snp_head_t [BANKS-1:0] snp_trk_next;
+  logic [BANKS-1:0] trk_snp_done_valid;
+  snp_idx_t [BANKS-1:0] trk_snp_done_idx;
+  logic [BANKS-1:0] trk_snp_fill_valid;
+  trk_idx_t [BANKS-1:0] trk_snp_fill_idx;
   logic snp_ctl_latency_valid;
   logic [7:0] snp_ctl_latency;
   violation_t snp_ctl_vio;
@@ -97,6 +117,14 @@ module chx_snoop_engine_tb;
       .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx),
       .trk_snp_grant_valid_i    (trk_snp_grant_valid),
       .trk_snp_grant_line_i     (trk_snp_grant_line),
+      .trk_snp_link_valid_i     (trk_snp_link_valid),
+      .trk_snp_link_i           (trk_snp_link),
+      .trk_snp_next_idx_i       (trk_snp_next_idx),
+      .snp_trk_next_o           (snp_trk_next),
+      .trk_snp_done_valid_i     (trk_snp_done_valid),
+      .trk_snp_done_idx_i       (trk_snp_done_idx),
+      .trk_snp_fill_valid_i     (trk_snp_fill_valid),
+      .trk_snp_fill_idx_i       (trk_snp_fill_idx),
       .snp_ctl_latency_valid_o  (snp_ctl_latency_valid),
       .snp_ctl_latency_o        (snp_ctl_latency),
       .snp_ctl_vio_o            (snp_ctl_vio),
@@ -116,6 +144,22 @@ module chx_snoop_engine_tb;
   stat_e expected_stat_kind[$];
   line_addr_t line_pool[LinePool];
 
+  // Tracker model: deferred snoops of each line in arrival order, links still to be written,
+  // the snoop of each line in the bank and successor reads
+  int defer_list[line_addr_t][$];
+  int defer_busy[line_addr_t];
+  int link_queue[BANKS][$];
+  timed_t done_schedule[BANKS][$];
+  read_t read_due[BANKS][$];
+  int read_driven_uid[BANKS];
+  int link_driven_uid[BANKS];
+  int done_driven_uid[BANKS];
+
+  // Snoops folded into a tracker entry's fill, and the fill that performs them
+  int fold_members[trk_idx_t][$];
+  longint fold_fill_due[trk_idx_t];
+  int fill_driven_members[BANKS][$];
+
   // Stimulus state
   bit request_held;
   int request_uid;
@@ -128,6 +172,8 @@ module chx_snoop_engine_tb;
   int unsigned percent_bad_opcode;
   int unsigned percent_conflict;
   int unsigned percent_snooped_grant;
+  int unsigned percent_defer;
+  int unsigned percent_perform;
   int unsigned rsp_stall_left;
   int unsigned one_bank;
   phase_e phase;
@@ -154,6 +200,12 @@ module chx_snoop_engine_tb;
   int unsigned credits_returned;
   int unsigned credit_backlogs;
   int unsigned long_waits;
+  int unsigned deferred_count;
+  int unsigned performed_count;
+  int unsigned performed_first;
+  int unsigned reads_checked;
+  int unsigned longest_list;
+  int unsigned folded_count;
 
   initial begin
     clk = 1'b0;
@@ -199,6 +251,8 @@ module chx_snoop_engine_tb;
     line_addr_t line;
     if (phase == PHASE_ONE_BANK) begin
       do line = line_pool[$urandom_range(LinePool-1)]; while (line_bank(line) != 1'(one_bank));
+      // Half the snoops go to one line, so its deferred list grows long
+      if (chance(50) != 0) line = line_pool[one_bank];
     end else begin
       line = line_pool[$urandom_range(LinePool-1)];
     end
@@ -210,6 +264,12 @@ module chx_snoop_engine_tb;
     entry.answer_cycle = 0;
     entry.data_sent = 1'b0;
     entry.freed = 1'b0;
+    entry.deferred = 1'b0;
+    entry.linked = 1'b0;
+    entry.link_cycle = 0;
+    entry.performed = 1'b0;
+    entry.fold = 1'b0;
+    entry.action = '0;
     entry.line = line;
     entry.raw_opcode = chance(percent_bad_opcode) ? 2'd3 : 2'($urandom_range(2));
     entry.opcode = (entry.raw_opcode == 2'd3) ? SNP_INV : snp_opcode_e'(entry.raw_opcode);
@@ -263,7 +323,20 @@ module chx_snoop_engine_tb;
     hif_snp_data_sent_valid = 1'b0;
     trk_snp_grant_valid = 1'b0;
     hif_snp_rsp_ready = 1'b0;
-    for (int bank = 0; bank < BANKS; bank++) result_driven_uid[bank] = -1;
+    trk_snp_link_valid = '0;
+    trk_snp_link = snp_link_t'({$urandom(), $urandom()});
+    trk_snp_done_valid = '0;
+    trk_snp_fill_valid = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      fill_driven_members[bank].delete();
+      trk_snp_fill_idx[bank] = trk_idx_t'($urandom());
+      result_driven_uid[bank] = -1;
+      read_driven_uid[bank] = -1;
+      link_driven_uid[bank] = -1;
+      done_driven_uid[bank] = -1;
+      trk_snp_next_idx[bank] = snp_idx_t'($urandom());
+      trk_snp_done_idx[bank] = snp_idx_t'($urandom());
+    end
     data_driven_uid = -1;
     if (!rst_n) return;
 
@@ -299,9 +372,12 @@ module chx_snoop_engine_tb;
         bank_snp_result[bank].idx = snp_idx_t'(snoops[uid].dut_idx);
         bank_snp_result[bank].opcode = snoops[uid].response;
         bank_snp_result[bank].data_src = snoops[uid].data_src;
+        bank_snp_result[bank].deferred = snoops[uid].deferred;
         result_driven_uid[bank] = uid;
       end
     end
+
+    drive_lists();
 
     // Response credit, with long stalls
     if (rsp_stall_left > 0) begin
@@ -335,11 +411,136 @@ module chx_snoop_engine_tb;
     end
   endtask
 
+  // Tracker side of the deferred snoops: link each one behind its list tail a cycle after its
+  // result, send a list head to the bank with at most one in flight a line, read its successor
+  // in the next cycle, and report the head performed a few cycles later
+  task automatic drive_lists();
+    for (int bank = 0; bank < BANKS; bank++) begin
+      // One fill a bank a cycle performs the snoops folded into it before this cycle
+      foreach (fold_fill_due[owner]) begin
+        if (!trk_snp_fill_valid[bank] && (owner[0] == 1'(bank)) && (fold_fill_due[owner] <= cycle)) begin
+          trk_snp_fill_valid[bank] = 1'b1;
+          trk_snp_fill_idx[bank] = owner;
+          fill_driven_members[bank] = fold_members[owner];
+        end
+      end
+      if (trk_snp_fill_valid[bank]) begin
+        fold_members.delete(trk_snp_fill_idx[bank]);
+        fold_fill_due.delete(trk_snp_fill_idx[bank]);
+      end
+
+      if ((link_queue[bank].size() > 0) && snoops[link_queue[bank][0]].fold) begin
+        int uid = link_queue[bank].pop_front();
+        trk_idx_t owner = trk_idx_t'(snoops[uid].line);
+        trk_snp_link_valid[bank] = 1'b1;
+        trk_snp_link[bank].idx = snp_idx_t'(snoops[uid].dut_idx);
+        trk_snp_link[bank].fold = 1'b1;
+        trk_snp_link[bank].owner = owner;
+        trk_snp_link[bank].prev_valid = 1'b0;
+        trk_snp_link[bank].action.data = 1'b0;
+        snoops[uid].linked = 1'b1;
+        snoops[uid].link_cycle = cycle;
+        fold_members[owner].push_back(uid);
+        if (!fold_fill_due.exists(owner)) fold_fill_due[owner] = cycle + $urandom_range(1, 30);
+        link_driven_uid[bank] = uid;
+        folded_count++;
+      end else if (link_queue[bank].size() > 0) begin
+        int uid = link_queue[bank].pop_front();
+        line_addr_t line = snoops[uid].line;
+        snoop_t entry = snoops[uid];
+        trk_snp_link_valid[bank] = 1'b1;
+        trk_snp_link[bank].idx = snp_idx_t'(entry.dut_idx);
+        trk_snp_link[bank].fold = 1'b0;
+        trk_snp_link[bank].prev_valid = defer_list.exists(line) && (defer_list[line].size() > 0);
+        if (trk_snp_link[bank].prev_valid) begin
+          trk_snp_link[bank].prev = snp_idx_t'(snoops[defer_list[line][$]].dut_idx);
+        end
+        trk_snp_link[bank].action = snp_action_t'($urandom());
+        trk_snp_link[bank].action.data = (entry.data_src == SNP_DATA_FILL);
+        snoops[uid].action = trk_snp_link[bank].action;
+        snoops[uid].linked = 1'b1;
+        snoops[uid].link_cycle = cycle;
+        defer_list[line].push_back(uid);
+        if (defer_list[line].size() > longest_list) longest_list = defer_list[line].size();
+        link_driven_uid[bank] = uid;
+      end
+
+      if (read_due[bank].size() > 0) begin
+        read_driven_uid[bank] = read_due[bank][0].uid;
+        trk_snp_next_idx[bank] = snp_idx_t'(snoops[read_due[bank][0].uid].dut_idx);
+      end
+
+      if ((done_schedule[bank].size() > 0) && (done_schedule[bank][0].due <= cycle)) begin
+        done_driven_uid[bank] = done_schedule[bank][0].uid;
+        trk_snp_done_valid[bank] = 1'b1;
+        trk_snp_done_idx[bank] = snp_idx_t'(snoops[done_driven_uid[bank]].dut_idx);
+      end
+    end
+  endtask
+
+  task automatic observe_lists();
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bit popped = 1'b0;
+
+      if (read_driven_uid[bank] >= 0) begin
+        read_t read = read_due[bank].pop_front();
+        snoop_t next = snoops[read.next_uid];
+        check(
+            snp_trk_next[bank].idx == snp_idx_t'(next.dut_idx) &&
+              snp_trk_next[bank].opcode == next.opcode && snp_trk_next[bank].uqid == next.uqid &&
+              snp_trk_next[bank].action == next.action,
+            $sformatf(
+            "successor of uqid %0h read as idx %0d uqid %0h, expected idx %0d uqid %0h",
+            snoops[read.uid].uqid,
+            snp_trk_next[bank].idx,
+            snp_trk_next[bank].uqid,
+            next.dut_idx,
+            next.uqid
+            ));
+        reads_checked++;
+      end
+
+      if (done_driven_uid[bank] >= 0) begin
+        int uid = done_driven_uid[bank];
+        void'(done_schedule[bank].pop_front());
+        snoops[uid].performed = 1'b1;
+        defer_busy[snoops[uid].line] = 0;
+        performed_count++;
+        if (!snoops[uid].answered) performed_first++;
+        if (snoops[uid].data_src != SNP_DATA_NONE) begin
+          data_schedule.push_back('{uid, cycle + $urandom_range(1, 30)});
+        end
+      end
+
+      foreach (fill_driven_members[bank][member]) begin
+        snoops[fill_driven_members[bank][member]].performed = 1'b1;
+        performed_count++;
+      end
+
+      // Send one list head of this bank to be performed
+      foreach (defer_list[line]) begin
+        if (!popped && (line_bank(line) == 1'(bank)) && (defer_list[line].size() > 0) &&
+            !(defer_busy.exists(line) && defer_busy[line] != 0) && chance(percent_perform)) begin
+          int uid = defer_list[line].pop_front();
+          longint last_due = cycle;
+          popped = 1'b1;
+          defer_busy[line] = 1;
+          if (defer_list[line].size() > 0) begin
+            read_due[bank].push_back('{uid, defer_list[line][0]});
+          end
+          if (done_schedule[bank].size() > 0) last_due = done_schedule[bank][$].due;
+          done_schedule[bank].push_back('{uid, last_due + $urandom_range(3, 12)});
+        end
+      end
+    end
+  endtask
+
   // Retire model snoops whose response and data are done, each owing the host a credit
   function automatic void retire();
     for (int position = live.size() - 1; position >= 0; position--) begin
       snoop_t entry = snoops[live[position]];
-      if (entry.answered && (entry.data_src == SNP_DATA_NONE || entry.data_sent)) begin
+      if (entry.answered && (entry.data_src == SNP_DATA_NONE || entry.data_sent) &&
+          (!entry.deferred || entry.performed)) begin
         snoops[live[position]].freed = 1'b1;
         live.delete(position);
         credits_owed++;
@@ -434,10 +635,19 @@ module chx_snoop_engine_tb;
               ));
           snoops[uid].dut_idx  = snp_bank_op[bank].idx;
           snoops[uid].response = d2h_rsp_opcode_e'($urandom_range(6));
-          snoops[uid].data_src = snp_data_src_e'($urandom_range(3));
+          snoops[uid].deferred = chance(percent_defer);
+          if (snoops[uid].deferred) begin
+            // Data of a deferred snoop leaves only after the bank has performed it; some without
+            // data are folded into their entry's fill
+            snoops[uid].data_src = chance(50) ? SNP_DATA_FILL : SNP_DATA_NONE;
+            snoops[uid].fold = (snoops[uid].data_src == SNP_DATA_NONE) && chance(40);
+            deferred_count++;
+          end else begin
+            snoops[uid].data_src = snp_data_src_e'($urandom_range(3));
+          end
           if (bank_results[bank].size() > 0) last_due = bank_results[bank][$].due;
           bank_results[bank].push_back('{uid, last_due + $urandom_range(1, 4)});
-          if (snoops[uid].data_src != SNP_DATA_NONE) begin
+          if (snoops[uid].data_src != SNP_DATA_NONE && !snoops[uid].deferred) begin
             data_schedule.push_back('{uid, cycle + $urandom_range(1, 30)});
           end
         end
@@ -445,8 +655,13 @@ module chx_snoop_engine_tb;
       if (result_driven_uid[bank] >= 0) begin
         snoops[result_driven_uid[bank]].resolved = 1'b1;
         void'(bank_results[bank].pop_front());
+        if (snoops[result_driven_uid[bank]].deferred) begin
+          link_queue[bank].push_back(result_driven_uid[bank]);
+        end
       end
     end
+
+    observe_lists();
 
     // Response leaves
     if (snp_hif_rsp_valid && hif_snp_rsp_ready) begin
@@ -560,9 +775,16 @@ module chx_snoop_engine_tb;
 
   task automatic model_reset();
     live.delete();
+    defer_list.delete();
+    defer_busy.delete();
+    fold_members.delete();
+    fold_fill_due.delete();
     for (int bank = 0; bank < BANKS; bank++) begin
       bank_expect[bank].delete();
       bank_results[bank].delete();
+      link_queue[bank].delete();
+      done_schedule[bank].delete();
+      read_due[bank].delete();
     end
     data_schedule.delete();
     expected_vios.delete();
@@ -610,16 +832,22 @@ module chx_snoop_engine_tb;
     percent_bad_opcode = 0;
     percent_conflict = 0;
     percent_snooped_grant = 0;
+    percent_defer = 25;
+    percent_perform = 20;
     case (next)
       PHASE_ONE_BANK: begin
         one_bank = $urandom_range(BANKS - 1);
         percent_snoop = 100;
         percent_bank_ready = 90;
         percent_rsp_ready = 100;
+        percent_defer = 70;
+        percent_perform = 4;
       end
       PHASE_CREDIT_STALL: begin
         percent_snoop = 80;
         percent_rsp_ready = 50;
+        percent_defer = 60;
+        percent_perform = 5;
       end
       PHASE_VIOLATIONS: begin
         percent_bad_opcode = 10;
@@ -647,6 +875,7 @@ module chx_snoop_engine_tb;
     set_phase(PHASE_DRAIN);
     percent_rsp_ready  = 100;
     percent_bank_ready = 100;
+    percent_perform    = 100;
     for (int unsigned waited = 0; waited < limit; waited++) begin
       if (live.size() == 0 && !request_held && expected_vios.size() == 0 && credits_owed == 0) begin
         break;
@@ -701,6 +930,13 @@ module chx_snoop_engine_tb;
     hif_snp_data_sent_idx = '0;
     trk_snp_grant_valid = 1'b0;
     trk_snp_grant_line = '0;
+    trk_snp_link_valid = '0;
+    trk_snp_link = '0;
+    trk_snp_next_idx = '0;
+    trk_snp_done_valid = '0;
+    trk_snp_done_idx = '0;
+    trk_snp_fill_valid = '0;
+    trk_snp_fill_idx = '0;
     for (int unsigned line = 0; line < LinePool; line++) begin
       line_pool[line] = line_addr_t'({$urandom(), $urandom()});
       line_pool[line][0] = line[0];
@@ -746,6 +982,13 @@ module chx_snoop_engine_tb;
     check(saturated_latencies > 0 && full_cycles > 0 && data_before_response > 0,
           "a corner case never ran");
     check(credit_backlogs > 0 && long_waits > 0, "a credit or age corner case never ran");
+    $display("%0d deferred snoops (%0d performed, %0d before their response), %0d successor reads",
+             deferred_count, performed_count, performed_first, reads_checked);
+    $display("longest deferred list %0d, %0d snoops folded into a fill", longest_list,
+             folded_count);
+    check(performed_first > 0 && reads_checked > 100 && folded_count > 100,
+          "a deferred snoop case never ran");
+    check(longest_list > 4, "no line kept more than four deferred snoops");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

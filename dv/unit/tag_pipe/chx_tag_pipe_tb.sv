@@ -633,6 +633,9 @@ module chx_tag_pipe_tb;
             expected.snoop_data != actual.snoop_data ||
             expected.snoop_state != actual.snoop_state)))
       bad = 1;
+    if (expected.snoop_done_valid != actual.snoop_done_valid ||
+        (expected.snoop_done_valid && expected.snoop_done_idx != actual.snoop_done_idx))
+      bad = 1;
     if (expected.upgrade_lost_valid != actual.upgrade_lost_valid ||
         (expected.upgrade_lost_valid && expected.upgrade_lost_idx != actual.upgrade_lost_idx))
       bad = 1;
@@ -865,7 +868,7 @@ module chx_tag_pipe_tb;
     for (int way = WAYS - 1; way >= 0; way--) begin
       if (ref_state[set][way] != WAY_I && ref_tag[set][way] == tag) hit = way;
     end
-    result = '{idx: op.snoop.idx, opcode: RSP_I_HIT_I, data_src: SNP_DATA_NONE};
+    result = '{idx: op.snoop.idx, opcode: RSP_I_HIT_I, data_src: SNP_DATA_NONE, deferred: 1'b0};
     victim_snoop_valid = 0;
     victim_snoop = '0;
     owned = match.mode == MODE_WB && (match.grant_state == GO_E || match.grant_state == GO_M);
@@ -903,6 +906,7 @@ module chx_tag_pipe_tb;
       snoop_answer(op.snoop.opcode, effective, response, next, data);
       result.opcode = response;
       result.data_src = data ? SNP_DATA_FILL : SNP_DATA_NONE;
+      result.deferred = 1;
       expected.snoop_valid = 1;
       expected.snoop_trk_idx = trk_idx_t'(match_entry);
       expected.snoop_idx = op.snoop.idx;
@@ -1002,6 +1006,8 @@ module chx_tag_pipe_tb;
         if (write_primary) wr_done_expected.push_back('{slot: top.primary.slot, error: 1'b1});
       end
       TOP_SNOOP: begin
+        expected.snoop_done_valid = 1;
+        expected.snoop_done_idx = top.snoop_idx;
         holds = top.allocated && ref_state[set][top.way] != WAY_I &&
             ref_tag[set][top.way] == line_tag(top.line);
         if (top.snoop_data) begin

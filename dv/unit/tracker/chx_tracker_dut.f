@@ -5,6 +5,7 @@ rtl/chx_tracker_entry.sv
 rtl/chx_tracker_tokens.sv
 rtl/chx_tracker_cam.sv
 rtl/chx_tracker_issue.sv
+rtl/chx_tracker_snoop_list.sv
 rtl/chx_tracker_host.sv
 rtl/chx_tracker_vio.sv
 rtl/chx_tracker_drain.sv

@@ -39,6 +39,14 @@
   trk_idx_t axi_done_idx;
   logic grant_valid;
   line_addr_t grant_line;
+  logic [BANKS-1:0] snoop_link_valid;
+  snp_link_t [BANKS-1:0] snoop_link;
+  snp_idx_t [BANKS-1:0] snoop_next_idx;
+  snp_head_t [BANKS-1:0] snoop_next;
+  logic [BANKS-1:0] snoop_done_valid;
+  snp_idx_t [BANKS-1:0] snoop_done_idx;
+  logic [BANKS-1:0] snoop_fill_valid;
+  trk_idx_t [BANKS-1:0] snoop_fill_idx;
   logic drain_active;
   line_range_t [1:0] drain_range;
   logic range_busy;
@@ -86,6 +94,14 @@
       .axi_trk_pull_done_idx_i     (axi_done_idx),
       .trk_snp_grant_valid_o       (grant_valid),
       .trk_snp_grant_line_o        (grant_line),
+      .trk_snp_link_valid_o        (snoop_link_valid),
+      .trk_snp_link_o              (snoop_link),
+      .trk_snp_next_idx_o          (snoop_next_idx),
+      .snp_trk_next_i              (snoop_next),
+      .trk_snp_done_valid_o        (snoop_done_valid),
+      .trk_snp_done_idx_o          (snoop_done_idx),
+      .trk_snp_fill_valid_o        (snoop_fill_valid),
+      .trk_snp_fill_idx_o          (snoop_fill_idx),
       .ctl_trk_drain_active_i      (drain_active),
       .ctl_trk_drain_range_i       (drain_range),
       .trk_ctl_range_busy_o        (range_busy),

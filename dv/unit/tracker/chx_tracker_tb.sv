@@ -11,6 +11,7 @@ module chx_tracker_tb;
   parameter int unsigned BAD_GRANT_PERCENT = 3;
   parameter int unsigned HOST_DELAY_MAX = 60;
   parameter int unsigned RACE_MIN = 0;
+  parameter int unsigned SNOOP_LIST_MIN = 0;
 
   localparam int unsigned DrainCycles = 20000;
   localparam int unsigned OpTimeout = 20000;
@@ -127,7 +128,25 @@ module chx_tracker_tb;
     trk_idx_t     token;
     trk_op_t      top;
     snp_opcode_e  snoop_opcode;
+    snp_idx_t     snoop_idx;
+    uqid_t        snoop_uqid;
   } pipe_t;
+
+  // Snoop engine entries as the tracker sees them: taken by a snoop in the bank, kept while its
+  // deferred action waits, with the link and action the tracker wrote
+  typedef struct {
+    bit          busy;
+    bit          deferred;
+    bit          fold;
+    bit          sent;
+    bit          action_written;
+    bit          linked;
+    trk_idx_t    owner;
+    snp_opcode_e opcode;
+    uqid_t       uqid;
+    snp_idx_t    next;
+    snp_action_t action;
+  } engine_entry_t;
 
   typedef struct {
     vio_type_e kind;
@@ -135,12 +154,14 @@ module chx_tracker_tb;
     logic [UQID_W-1:0] tag;
   } vio_expect_t;
 
-  localparam int SnoopSlots = 4;
   localparam int SourceNew = 0;
   localparam int SourceTracker = 1;
   localparam int SourceSnoop = 2;
 
   entry_c entries[TRK_ENTRIES];
+  engine_entry_t engine[SNP_ENTRIES];
+  bit fill_expected[BANKS];
+  trk_idx_t fill_expected_idx[BANKS];
   op_c ops[int];
   bit reserved[TRK_ENTRIES];
   way_state_e cache[line_addr_t];
@@ -174,7 +195,12 @@ module chx_tracker_tb;
   int unsigned evict_requests[3];
   int unsigned evict_stats[3];
   int unsigned snoops_kept;
-  int unsigned snoop_overflows;
+  int unsigned longest_snoop_list;
+  int unsigned snoop_links;
+  int unsigned snoops_folded;
+  int unsigned snoops_on_error;
+  int unsigned nodata_behind_data;
+  int unsigned pop_and_append;
   int unsigned snoops_ahead;
   int unsigned joins_behind_snoop;
   int unsigned snoop_ops;
@@ -246,6 +272,8 @@ module chx_tracker_tb;
     stage.token = '0;
     stage.top = '0;
     stage.snoop_opcode = SNP_DATA;
+    stage.snoop_idx = '0;
+    stage.snoop_uqid = '0;
     return stage;
   endfunction
 
@@ -559,7 +587,8 @@ module chx_tracker_tb;
 
   // Snoop met a line: record it on a granted entry, or change the cache directly
   task automatic resolve_snoop(int bank, line_addr_t line, snp_opcode_e opcode, bit hit,
-                               trk_idx_t index, inout rsv_trk_t outcome);
+                               trk_idx_t index, snp_idx_t snoop_idx, uqid_t snoop_uqid,
+                               inout rsv_trk_t outcome);
     entry_c entry = hit ? entries[index] : null;
     way_state_e state = cache.exists(line) ? cache[line] : WAY_I;
     go_state_e effective;
@@ -590,7 +619,7 @@ module chx_tracker_tb;
       if ((entry.mode != MODE_WB) && (effective == GO_E)) effective = GO_S;
       as_modified = (entry.write_count != 0) && (effective inside {GO_E, GO_M}) &&
           (entry.mode == MODE_WB);
-      if ((!settled || as_modified) && (effective inside {GO_S, GO_E, GO_M})) begin
+      if (!settled || as_modified) begin
         if (as_modified) effective = GO_M;
         with_data = (effective == GO_M);
         unique case (opcode)
@@ -598,11 +627,17 @@ module chx_tracker_tb;
           SNP_DATA: after = GO_S;
           default:  after = effective;
         endcase
+        // A grant of I or Err leaves nothing to keep, as the bank answers RspIHitI
+        if (!(effective inside {GO_S, GO_E, GO_M})) after = GO_I;
+        if (effective == GO_ERR) snoops_on_error++;
         outcome.snoop_valid = 1'b1;
         outcome.snoop_trk_idx = index;
-        outcome.snoop_idx = snp_idx_t'($urandom());
+        outcome.snoop_idx = snoop_idx;
         outcome.snoop_opcode = opcode;
-        outcome.snoop_uqid = uqid_t'($urandom());
+        outcome.snoop_uqid = snoop_uqid;
+        engine[snoop_idx].deferred = 1'b1;
+        engine[snoop_idx].owner = index;
+        engine[snoop_idx].action.data = with_data;
         outcome.snoop_data = with_data;
         outcome.snoop_state = after;
         model_snoop(index, outcome);
@@ -617,16 +652,17 @@ module chx_tracker_tb;
     end
   endtask
 
-  // The tracker keeps a snoop with data, behind a kept one, or after its completion left.
-  // A kept snoop with data goes behind every waiting operation; one without data goes right
-  // behind the youngest kept snoop, or to the head of the list when none is kept.
+  // A snoop without data that meets a fill not yet issued, with no snoop kept ahead of it, is
+  // folded into the fill's state. Every other deferred snoop is kept: one with data behind every
+  // waiting operation, one without data right behind the youngest kept snoop, or at the head of
+  // the list when none is kept. A snoop kept while the entry's fill is still to come waits for it.
   task automatic model_snoop(trk_idx_t index, rsv_trk_t outcome);
     entry_c entry = entries[index];
-    bit keep = outcome.snoop_data || snoop_items(
-        entry
-    ) || entry.snoop_in_flight || entry.completion_issued;
+    item_t item;
     int kept = 0;
     int last = -1;
+    bit fill_pending = !entry.completion_done &&
+        (entry.kind inside {TRK_READ, TRK_OWN, TRK_UPGRADE});
     foreach (entry.items[position]) begin
       if (entry.items[position].is_snoop) begin
         kept++;
@@ -634,30 +670,27 @@ module chx_tracker_tb;
       end
     end
     entry.grant_state = outcome.snoop_state;
-    if (!keep) begin
+    if (!outcome.snoop_data && (kept == 0) && !entry.snoop_in_flight &&
+        !entry.completion_issued && fill_pending) begin
       entry.fill_state = outcome.snoop_state;
-    end else if (kept >= SnoopSlots) begin
-      // Past the kept slots only the final state is kept; a lost data need is logged
-      entry.items[last].snoop_state = outcome.snoop_state;
-      if (outcome.snoop_data) begin
-        vio_expected.push_back('{VIO_SNOOP_CONFLICT, CH_H2D_REQ, outcome.snoop_uqid});
-      end
-      snoop_overflows++;
-    end else begin
-      item_t item;
-      item = blank_item();
-      item.is_snoop = 1'b1;
-      item.snoop_idx = outcome.snoop_idx;
-      item.snoop_opcode = outcome.snoop_opcode;
-      item.snoop_uqid = outcome.snoop_uqid;
-      item.snoop_data = outcome.snoop_data;
-      item.snoop_state = outcome.snoop_state;
-      item.needs_fill = !entry.completion_done;
-      if (outcome.snoop_data) entry.items.push_back(item);
-      else entry.items.insert(last + 1, item);
-      snoops_kept++;
-      if (!outcome.snoop_data && (entry.items.size() > last + 2)) snoops_ahead++;
+      engine[outcome.snoop_idx].fold = 1'b1;
+      snoops_folded++;
+      return;
     end
+    item = blank_item();
+    item.is_snoop = 1'b1;
+    item.snoop_idx = outcome.snoop_idx;
+    item.snoop_opcode = outcome.snoop_opcode;
+    item.snoop_uqid = outcome.snoop_uqid;
+    item.snoop_data = outcome.snoop_data;
+    item.snoop_state = outcome.snoop_state;
+    item.needs_fill = fill_pending;
+    if (!outcome.snoop_data && (last >= 0) && entry.items[last].snoop_data) nodata_behind_data++;
+    if (outcome.snoop_data) entry.items.push_back(item);
+    else entry.items.insert(last + 1, item);
+    snoops_kept++;
+    if (kept + 1 > longest_snoop_list) longest_snoop_list = kept + 1;
+    if (!outcome.snoop_data && (entry.items.size() > last + 2)) snoops_ahead++;
   endtask
 
   // Check a tracker operation against the entry's expected next operation
@@ -749,6 +782,12 @@ module chx_tracker_tb;
           else if (top.state == GO_S) cache[top.line] = WAY_S;
         end
         outcome.done_valid = 1'b1;
+        outcome.snoop_done_valid = 1'b1;
+        outcome.snoop_done_idx = top.snoop_idx;
+        check(engine[top.snoop_idx].busy && engine[top.snoop_idx].deferred &&
+                !engine[top.snoop_idx].sent, $sformatf(
+              "deferred snoop %0d sent to the bank twice or never kept", top.snoop_idx));
+        engine[top.snoop_idx].sent = 1'b1;
       end
       default: begin
         replays++;
@@ -763,6 +802,10 @@ module chx_tracker_tb;
     if (outcome.done_valid) begin
       outcome.done_idx = top.idx;
       model_done(top.idx, completes_write);
+      if (top.kind inside {TOP_FILL, TOP_FILL_ERR, TOP_GRANT}) begin
+        fill_expected[bank] = 1'b1;
+        fill_expected_idx[bank] = top.idx;
+      end
     end
   endtask
 
@@ -926,6 +969,8 @@ module chx_tracker_tb;
     axi_queue.delete();
     vio_expected.delete();
     for (int unsigned slot = 0; slot < FILL_ENTRIES; slot++) fill_busy[slot] = 1'b0;
+    for (int unsigned snoop = 0; snoop < SNP_ENTRIES; snoop++) engine[snoop] = '{default: '0};
+    for (int unsigned bank = 0; bank < BANKS; bank++) fill_expected[bank] = 1'b0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       s2[bank] = blank_pipe();
       s3[bank] = blank_pipe();
@@ -954,7 +999,78 @@ module chx_tracker_tb;
     axi_done_idx = '0;
     drain_active = 1'b0;
     drain_range = '0;
+    snoop_next = '0;
   endtask
+
+  // Snoop engine side of the deferred snoop lists: answer the successor read from the links
+  // written so far, then take this cycle's links and completions
+  task automatic engine_step();
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      snp_idx_t next = engine[snoop_next_idx[bank]].next;
+      snoop_next[bank].idx = next;
+      snoop_next[bank].opcode = engine[next].opcode;
+      snoop_next[bank].uqid = engine[next].uqid;
+      snoop_next[bank].action = engine[next].action;
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (snoop_link_valid[bank]) begin
+        snp_link_t link = snoop_link[bank];
+        snoop_links++;
+        check(engine[link.idx].busy && engine[link.idx].deferred &&
+                !engine[link.idx].action_written, $sformatf(
+              "link of snoop %0d that is not kept or was linked before", link.idx));
+        check((link.action.data == engine[link.idx].action.data) &&
+                (link.fold == engine[link.idx].fold), $sformatf(
+              "link of snoop %0d has the wrong data need or fold", link.idx));
+        check(!link.fold || ((link.owner == engine[link.idx].owner) && !link.prev_valid), $sformatf(
+              "folded snoop %0d names the wrong entry or a list tail", link.idx));
+        engine[link.idx].action = link.action;
+        engine[link.idx].action_written = 1'b1;
+        if (link.prev_valid) begin
+          check(engine[link.prev].busy && engine[link.prev].deferred && !engine[link.prev].linked &&
+                  (engine[link.prev].owner == engine[link.idx].owner), $sformatf(
+                "snoop %0d linked behind snoop %0d, which is not the tail of its list",
+                link.idx, link.prev));
+          engine[link.prev].next = link.idx;
+          engine[link.prev].linked = 1'b1;
+        end
+      end
+      if (snoop_done_valid[bank]) begin
+        check(engine[snoop_done_idx[bank]].busy && engine[snoop_done_idx[bank]].sent, $sformatf(
+              "completion of snoop %0d that was never sent", snoop_done_idx[bank]));
+        engine[snoop_done_idx[bank]] = '{default: '0};
+      end
+
+      // A performed fill frees the snoops folded into it
+      check((snoop_fill_valid[bank] == fill_expected[bank]) &&
+              (!fill_expected[bank] || (snoop_fill_idx[bank] == fill_expected_idx[bank])),
+            $sformatf("fill report of bank %0d differs", bank));
+      if (snoop_fill_valid[bank]) begin
+        for (int unsigned snoop = 0; snoop < SNP_ENTRIES; snoop++) begin
+          if (engine[snoop].busy && engine[snoop].fold &&
+              (engine[snoop].owner == snoop_fill_idx[bank])) begin
+            check(engine[snoop].action_written, $sformatf(
+                  "folded snoop %0d performed before its link", snoop));
+            engine[snoop] = '{default: '0};
+          end
+        end
+      end
+      fill_expected[bank] = 1'b0;
+    end
+  endtask
+
+  function automatic bit engine_take(output snp_idx_t index);
+    int start = $urandom_range(0, SNP_ENTRIES - 1);
+    for (int step = 0; step < SNP_ENTRIES; step++) begin
+      int candidate = (start + step) % SNP_ENTRIES;
+      if (!engine[candidate].busy) begin
+        index = snp_idx_t'(candidate);
+        return 1'b1;
+      end
+    end
+    index = '0;
+    return 1'b0;
+  endfunction
 
   // ---------------------------------------------------------------- One cycle of the environment
   // Inputs are driven after the negative edge from the outputs settled after the positive edge.
@@ -967,6 +1083,7 @@ module chx_tracker_tb;
     line_addr_t bypass_previous_line[$];
 
     drive_idle();
+    engine_step();
 
     // Monitor: requests leaving, with backpressure
     req_ready = ($urandom_range(1, 100) <= 70);
@@ -1110,7 +1227,9 @@ module chx_tracker_tb;
           end
           default: begin
             snoop_ops++;
-            resolve_snoop(bank, s3[bank].line, s3[bank].snoop_opcode, hit, index, outcome[bank]);
+            resolve_snoop(bank, s3[bank].line, s3[bank].snoop_opcode, hit, index,
+                          s3[bank].snoop_idx, s3[bank].snoop_uqid, outcome[bank]);
+            if (!outcome[bank].snoop_valid) engine[s3[bank].snoop_idx] = '{default: '0};
           end
         endcase
       end
@@ -1128,11 +1247,17 @@ module chx_tracker_tb;
         enter.source = SourceTracker;
         enter.top = accepted[bank];
         enter.line = accepted[bank].line;
-      end else if (traffic_on && ($urandom_range(1, 100) <= SNOOP_PERCENT)) begin
+      end else if (traffic_on && ($urandom_range(1, 100) <= SNOOP_PERCENT) && engine_take(
+              enter.snoop_idx
+          )) begin
         enter.valid = 1'b1;
         enter.source = SourceSnoop;
         enter.line = pick_line(bank);
         enter.snoop_opcode = snp_opcode_e'($urandom_range(0, 2));
+        enter.snoop_uqid = uqid_t'($urandom());
+        engine[enter.snoop_idx].busy = 1'b1;
+        engine[enter.snoop_idx].opcode = enter.snoop_opcode;
+        engine[enter.snoop_idx].uqid = enter.snoop_uqid;
       end else if (traffic_on && token_valid[bank] && ($urandom_range(
               1, 100
           ) <= NEW_OP_PERCENT)) begin
@@ -1162,7 +1287,13 @@ module chx_tracker_tb;
       s2[bank] = enter;
     end
 
-    for (int unsigned bank = 0; bank < BANKS; bank++) result[bank] = outcome[bank];
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      result[bank] = outcome[bank];
+      if (u_dut.issue_apply_valid[bank] && (u_dut.issue_apply_kind[bank] == TOP_SNOOP) &&
+          outcome[bank].snoop_valid && (outcome[bank].snoop_trk_idx == u_dut.issue_apply_idx[bank])) begin
+        pop_and_append++;
+      end
+    end
     drive_host();
     drive_done();
 
@@ -1523,6 +1654,9 @@ module chx_tracker_tb;
     for (int unsigned slot = 0; slot < FILL_ENTRIES; slot++) begin
       check(!fill_busy[slot], $sformatf("fill slot %0d never freed", slot));
     end
+    for (int unsigned snoop = 0; snoop < SNP_ENTRIES; snoop++) begin
+      check(!engine[snoop].busy, $sformatf("deferred snoop %0d never performed", snoop));
+    end
 
     // Enough of each case to matter
     check(joins > 100, "too few joins");
@@ -1530,6 +1664,10 @@ module chx_tracker_tb;
     check(replays > 100, "too few replays");
     check((LINES_PER_BANK < 4) || (evictions > 20), "too few evictions");
     check(snoops_kept > 5, "too few kept snoops");
+    check(longest_snoop_list >= SNOOP_LIST_MIN, "deferred snoop lists too short");
+    check((SNOOP_LIST_MIN == 0) || ((nodata_behind_data > 0) && (pop_and_append > 0) &&
+                                    (snoops_on_error > 0)),
+          "no snoop without data behind one with data, pop with append or snoop on an error grant");
     check(lost_upgrades > 0, "no lost upgrade");
     check(errors_granted > 5, "too few error grants");
     check(masked_frees > 0, "no lookup met an entry freed since its compare");
@@ -1543,8 +1681,11 @@ module chx_tracker_tb;
              wrinvs, upgrades, lost_upgrades, waits);
     $display("%0d snoops (%0d kept), %0d error grants, %0d strays, %0d violations, %0d CAM hits",
              snoop_ops, snoops_kept, errors_granted, strays, vio_seen, cam_hits);
-    $display("%0d lookups masked a freed entry, %0d snoops past the kept slots, %0d resets",
-             masked_frees, snoop_overflows, resets);
+    $display("%0d lookups masked a freed entry, %0d resets", masked_frees, resets);
+    $display("%0d deferred snoop links (%0d folded into a fill), longest list %0d", snoop_links,
+             snoops_folded, longest_snoop_list);
+    $display("%0d snoops without data behind one with data, %0d pops with an append, %0d on errors",
+             nodata_behind_data, pop_and_append, snoops_on_error);
     $display("%0d snoops kept ahead of waiting operations, %0d joins behind a kept snoop",
              snoops_ahead, joins_behind_snoop);
     $display("%0d errors", errors);
