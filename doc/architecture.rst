@@ -442,14 +442,16 @@ equal, the entry sends the head as a ``TOP_SNOOP`` operation, and the
 waiting operation at that position waits until the snoop has been performed.
 
 The head leaves the list when the pick of its ``TOP_SNOOP`` operation is
-applied. In the next cycle the tracker reads the next snoop's link and action
-from the snoop engine and loads them as the new head. A snoop deferred on an
-entry whose list is empty after that cycle's pick becomes the head at once.
-The tracker writes each new link and action into the engine in the cycle
-after it applies the resolve result, and reads a successor in the cycle after
-it applies a pick. A snoop deferred in the cycle that its predecessor's pick
-is applied either becomes the head at once or follows another pending snoop,
-so every link that is read was written in an earlier cycle.
+applied. In the next cycle the tracker sends the snoop's index to the snoop
+engine, which reads the next snoop's link and action into a register, and in
+the cycle after that the tracker loads them as the new head. The operation
+that took the old head is still in flight then, so the entry never picks with
+a stale head. A snoop deferred on an entry whose list is empty after that
+cycle's pick becomes the head at once. The tracker writes each new link and
+action into the engine in the cycle after it applies the resolve result. A
+snoop deferred in the cycle that its predecessor's pick is applied either
+becomes the head at once or follows another pending snoop, so every link that
+is read was written in an earlier cycle.
 
 .. list-table::
    :header-rows: 1

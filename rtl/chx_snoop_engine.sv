@@ -280,15 +280,21 @@ module chx_snoop_engine
     assign entry_op[entry].line = entry_line_q[entry];
   end
 
-  // Read the successor of a snoop that has just left its list
+  // Read the successor of a snoop that has just left its list, through a register
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_next
-    snp_idx_t next_idx;
+    snp_idx_t  next_idx;
+    snp_head_t next_q;
 
     assign next_idx = entry_next_q[trk_snp_next_idx_i[bank]];
-    assign snp_trk_next_o[bank].idx = next_idx;
-    assign snp_trk_next_o[bank].opcode = entry_opcode_q[next_idx];
-    assign snp_trk_next_o[bank].uqid = entry_uqid_q[next_idx];
-    assign snp_trk_next_o[bank].action = entry_action_q[next_idx];
+
+    always_ff @(posedge clk_i) begin
+      next_q.idx <= next_idx;
+      next_q.opcode <= entry_opcode_q[next_idx];
+      next_q.uqid <= entry_uqid_q[next_idx];
+      next_q.action <= entry_action_q[next_idx];
+    end
+
+    assign snp_trk_next_o[bank] = next_q;
   end
 
   // Return one snoop credit a cycle for each freed entry

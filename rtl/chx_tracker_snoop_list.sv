@@ -42,6 +42,8 @@ module chx_tracker_snoop_list
   logic      [BANKS-1:0] reload_q;
   trk_idx_t  [BANKS-1:0] reload_entry_q;
   snp_idx_t  [BANKS-1:0] reload_idx_q;
+  logic      [BANKS-1:0] load_q;
+  trk_idx_t  [BANKS-1:0] load_entry_q;
   logic      [BANKS-1:0] done_valid_q;
   snp_idx_t  [BANKS-1:0] done_idx_q;
   logic      [BANKS-1:0] fill_valid_q;
@@ -62,7 +64,8 @@ module chx_tracker_snoop_list
     end
   end
 
-  // Read the successor of a snoop whose pick is applied, for loading in the next cycle
+  // Read the successor of a snoop whose pick is applied in the next cycle, and load it as the
+  // entry's head in the cycle after, when the engine's read register holds it
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       reload_d[bank] = apply_valid_i[bank] && (apply_kind_i[bank] == TOP_SNOOP) &&
@@ -74,12 +77,14 @@ module chx_tracker_snoop_list
     if (!rst_ni) begin
       link_valid_q <= '0;
       reload_q <= '0;
+      load_q <= '0;
       done_valid_q <= '0;
       fill_valid_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         link_valid_q[bank] <= result_i[bank].snoop_valid;
         reload_q[bank] <= reload_d[bank];
+        load_q[bank] <= reload_q[bank];
         done_valid_q[bank] <= result_i[bank].snoop_done_valid;
         fill_valid_q[bank] <= result_i[bank].done_valid &&
             entry_fill_performed_i[result_i[bank].done_idx];
@@ -96,6 +101,9 @@ module chx_tracker_snoop_list
         reload_entry_q[bank] <= apply_idx_i[bank];
         reload_idx_q[bank] <= entry_head_idx_i[apply_idx_i[bank]];
       end
+      if (reload_q[bank]) begin
+        load_entry_q[bank] <= reload_entry_q[bank];
+      end
       if (result_i[bank].snoop_done_valid) begin
         done_idx_q[bank] <= result_i[bank].snoop_done_idx;
       end
@@ -105,8 +113,8 @@ module chx_tracker_snoop_list
     end
   end
 
-  assign reload_valid_o = reload_q;
-  assign reload_entry_o = reload_entry_q;
+  assign reload_valid_o = load_q;
+  assign reload_entry_o = load_entry_q;
   assign trk_snp_link_valid_o = link_valid_q;
   assign trk_snp_link_o = link_q;
   assign trk_snp_next_idx_o = reload_idx_q;

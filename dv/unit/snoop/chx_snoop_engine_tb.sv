@@ -152,6 +152,8 @@ module chx_snoop_engine_tb;
   timed_t done_schedule[BANKS][$];
   read_t read_due[BANKS][$];
   int read_driven_uid[BANKS];
+  read_t read_check[BANKS];
+  bit read_check_valid[BANKS];
   int link_driven_uid[BANKS];
   int done_driven_uid[BANKS];
 
@@ -482,8 +484,9 @@ module chx_snoop_engine_tb;
     for (int bank = 0; bank < BANKS; bank++) begin
       bit popped = 1'b0;
 
-      if (read_driven_uid[bank] >= 0) begin
-        read_t read = read_due[bank].pop_front();
+      // The engine answers a read in the cycle after it
+      if (read_check_valid[bank]) begin
+        read_t read = read_check[bank];
         snoop_t next = snoops[read.next_uid];
         check(
             snp_trk_next[bank].idx == snp_idx_t'(next.dut_idx) &&
@@ -499,6 +502,8 @@ module chx_snoop_engine_tb;
             ));
         reads_checked++;
       end
+      read_check_valid[bank] = (read_driven_uid[bank] >= 0);
+      if (read_check_valid[bank]) read_check[bank] = read_due[bank].pop_front();
 
       if (done_driven_uid[bank] >= 0) begin
         int uid = done_driven_uid[bank];
@@ -785,6 +790,7 @@ module chx_snoop_engine_tb;
       link_queue[bank].delete();
       done_schedule[bank].delete();
       read_due[bank].delete();
+      read_check_valid[bank] = 1'b0;
     end
     data_schedule.delete();
     expected_vios.delete();

@@ -161,6 +161,7 @@ module chx_tracker_tb;
   entry_c entries[TRK_ENTRIES];
   engine_entry_t engine[SNP_ENTRIES];
   bit fill_expected[BANKS];
+  snp_head_t engine_read[BANKS];
   trk_idx_t fill_expected_idx[BANKS];
   op_c ops[int];
   bit reserved[TRK_ENTRIES];
@@ -970,7 +971,10 @@ module chx_tracker_tb;
     vio_expected.delete();
     for (int unsigned slot = 0; slot < FILL_ENTRIES; slot++) fill_busy[slot] = 1'b0;
     for (int unsigned snoop = 0; snoop < SNP_ENTRIES; snoop++) engine[snoop] = '{default: '0};
-    for (int unsigned bank = 0; bank < BANKS; bank++) fill_expected[bank] = 1'b0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      fill_expected[bank] = 1'b0;
+      engine_read[bank] = '0;
+    end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       s2[bank] = blank_pipe();
       s3[bank] = blank_pipe();
@@ -1002,15 +1006,17 @@ module chx_tracker_tb;
     snoop_next = '0;
   endtask
 
-  // Snoop engine side of the deferred snoop lists: answer the successor read from the links
-  // written so far, then take this cycle's links and completions
+  // Snoop engine side of the deferred snoop lists: answer the successor read of the previous
+  // cycle, read the next one from the links written so far, then take this cycle's links and
+  // completions
   task automatic engine_step();
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       snp_idx_t next = engine[snoop_next_idx[bank]].next;
-      snoop_next[bank].idx = next;
-      snoop_next[bank].opcode = engine[next].opcode;
-      snoop_next[bank].uqid = engine[next].uqid;
-      snoop_next[bank].action = engine[next].action;
+      snoop_next[bank] = engine_read[bank];
+      engine_read[bank].idx = next;
+      engine_read[bank].opcode = engine[next].opcode;
+      engine_read[bank].uqid = engine[next].uqid;
+      engine_read[bank].action = engine[next].action;
     end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (snoop_link_valid[bank]) begin
