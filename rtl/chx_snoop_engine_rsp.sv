@@ -15,7 +15,6 @@ module chx_snoop_engine_rsp
 );
 
   localparam int unsigned CountWidth = $clog2(SNP_ENTRIES + 1);
-  localparam int unsigned BankIdxWidth = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   typedef struct packed {
     snp_idx_t        idx;
@@ -24,9 +23,9 @@ module chx_snoop_engine_rsp
 
   localparam int unsigned ItemWidth = $bits(rsp_item_t);
 
-  logic                                         out_valid_q;
-  rsp_item_t                                    out_item_q;
-  logic                                         out_free;
+  logic                                         hold_q;
+  logic      [       BANKS-1:0]                 hold_bank_q;
+  logic      [       BANKS-1:0]                 picked;
   logic      [       BANKS-1:0]                 queue_pop_valid;
   rsp_item_t [       BANKS-1:0]                 queue_head;
   logic      [       BANKS-1:0]                 queue_pop;
@@ -35,14 +34,15 @@ module chx_snoop_engine_rsp
   rsp_item_t [       BANKS-1:0]                 candidate;
   logic      [       BANKS-1:0]                 bank_grant;
   logic                                         bank_grant_valid;
-  logic      [BankIdxWidth-1:0]                 bank_grant_idx;
   // Queue room and fill level are read by the bound checkers only
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [       BANKS-1:0]                 queue_push_ready;
   logic      [       BANKS-1:0][CountWidth-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign out_free = !out_valid_q || rsp_ready_i;
+  // Offer a result in the cycle it arrives. A refused offer stays on its bank, whose queue
+  // holds it from the next cycle.
+  assign picked = hold_q ? hold_bank_q : bank_grant;
 
   // Keep results in resolve order per bank; a result skips its empty queue
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -53,9 +53,9 @@ module chx_snoop_engine_rsp
 
     assign candidate_valid[bank] = queue_pop_valid[bank] || result_valid_i[bank];
     assign candidate[bank] = queue_pop_valid[bank] ? queue_head[bank] : result_item;
-    assign queue_pop[bank] = out_free && bank_grant[bank] && queue_pop_valid[bank];
+    assign queue_pop[bank] = rsp_ready_i && picked[bank] && queue_pop_valid[bank];
     assign queue_push[bank] = result_valid_i[bank] &&
-        !(out_free && bank_grant[bank] && !queue_pop_valid[bank]);
+        !(rsp_ready_i && picked[bank] && !queue_pop_valid[bank]);
 
     chx_fifo #(
         .WIDTH(ItemWidth),
@@ -73,36 +73,46 @@ module chx_snoop_engine_rsp
     );
   end
 
-  // Alternate between banks
+  // Alternate between banks; only the one-hot grant is used
+  localparam int unsigned BankIdxWidth = (BANKS > 1) ? $clog2(BANKS) : 1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BankIdxWidth-1:0] bank_grant_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   chx_rr_arb #(
       .N(BANKS)
   ) u_bank_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (candidate_valid),
-      .advance_i    (out_free),
+      .advance_i    (rsp_ready_i && !hold_q),
       .grant_o      (bank_grant),
       .grant_valid_o(bank_grant_valid),
       .grant_index_o(bank_grant_idx)
   );
 
-  // Update the output register
+  // Hold a refused offer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= bank_grant_valid;
+      hold_q <= 1'b0;
+      hold_bank_q <= '0;
+    end else begin
+      hold_q <= rsp_valid_o && !rsp_ready_i;
+      hold_bank_q <= picked;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (out_free && bank_grant_valid) begin
-      out_item_q <= candidate[bank_grant_idx];
+  always_comb begin
+    rsp_idx_o = '0;
+    rsp_opcode_o = RSP_I_HIT_I;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (picked[bank]) begin
+        rsp_idx_o = candidate[bank].idx;
+        rsp_opcode_o = candidate[bank].opcode;
+      end
     end
   end
 
-  assign rsp_valid_o  = out_valid_q;
-  assign rsp_idx_o    = out_item_q.idx;
-  assign rsp_opcode_o = out_item_q.opcode;
+  assign rsp_valid_o = hold_q || bank_grant_valid;
 
 endmodule
