@@ -425,7 +425,10 @@ link to the next snoop of its list. A line can therefore have as many
 deferred snoops as the snoop engine has entries.
 
 A deferred snoop that needs no data only lowers the line (S or E to S or I).
-When it meets a fill that has not yet been issued, and no deferred snoop of
+When it leaves the state that the snoops before it already leave, it has
+nothing to do. It joins no list and is complete at once, so its engine entry
+frees when its response has left. Otherwise a host that keeps sending such
+snoops would hold the wait list behind them for ever. When it meets a fill that has not yet been issued, and no deferred snoop of
 the entry is pending or in flight, it is folded into the fill. The fill then
 installs the state the snoop leaves, and the snoop joins no list. Its engine
 entry records the tracker entry and is freed when that entry's fill, fill
@@ -462,7 +465,8 @@ is read was written in an earlier cycle.
    * - ``trk_snp_link_valid_o``, ``trk_snp_link_o``
      - tracker to engine, one a bank
      - a deferred snoop's action, and the list tail it follows when the list
-       was not empty, or the tracker entry whose fill it is folded into
+       was not empty, or the tracker entry whose fill it is folded into, or
+       that it is complete
    * - ``trk_snp_next_idx_o``
      - tracker to engine, one a bank
      - the snoop that has just left its list
@@ -501,7 +505,7 @@ action has been performed in the bank if the snoop was deferred. Resolve
 marks a deferred snoop in its result to the engine
 (``bank_snp_result_o.deferred``), so the engine knows it before the response
 can leave. The tracker reports each ``TOP_SNOOP`` operation and each fill
-that the bank has performed. A deferred snoop's entry is never freed by its
+that the bank has performed, and each snoop that is complete at once. A deferred snoop's entry is never freed by its
 response alone, because a freed entry could be taken by a snoop to another
 line while it is still linked, which would join the two lists, and the line
 could keep a state above the one the host was told. An entry's link, action

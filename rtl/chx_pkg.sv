@@ -477,10 +477,11 @@ package chx_pkg;
     go_state_e state;
   } snp_action_t;
 
-  // Deferred snoop linked behind its list tail, or folded into its entry's fill, tracker to
-  // snoop engine
+  // Deferred snoop linked behind its list tail, folded into its entry's fill, or complete with
+  // nothing left to do, tracker to snoop engine
   typedef struct packed {
     snp_idx_t idx;
+    logic complete;
     logic fold;
     trk_idx_t owner;
     logic prev_valid;

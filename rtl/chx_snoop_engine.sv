@@ -154,6 +154,9 @@ module chx_snoop_engine
       if (trk_snp_done_valid_i[bank]) begin
         performed_onehot[trk_snp_done_idx_i[bank]] = 1'b1;
       end
+      if (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].complete) begin
+        performed_onehot[trk_snp_link_i[bank].idx] = 1'b1;
+      end
       for (int unsigned entry = 0; entry < SNP_ENTRIES; entry++) begin
         if (trk_snp_fill_valid_i[bank] && entry_valid_q[entry] && entry_fold_q[entry] &&
             !entry_performed_q[entry] && (entry_owner_q[entry] == trk_snp_fill_idx_i[bank])) begin

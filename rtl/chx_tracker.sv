@@ -537,6 +537,7 @@ module chx_tracker
       .entry_tail_i           (entry_snoop_tail),
       .entry_position_i       (entry_snoop_position),
       .entry_fold_i           (entry_snoop_fold),
+      .entry_state_i          (entry_grant_state),
       .entry_fill_performed_i (entry_fill_performed),
       .reload_valid_o         (snoop_reload_valid),
       .reload_entry_o         (snoop_reload_entry),

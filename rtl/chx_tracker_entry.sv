@@ -336,6 +336,11 @@ module chx_tracker_entry
   assign snoop_fold = !snoop_data_i && fill_pending && !entry_p.completion_issued &&
       (entry_p.snoop_count == '0) && !entry_p.snoop_in_flight;
 
+  // A snoop without data that leaves the state the snoops before it leave has nothing to do, so it
+  // is complete at once. Keeping it would let a stream of such snoops hold the wait list for ever.
+  logic snoop_complete;
+  assign snoop_complete = !snoop_data_i && (snoop_state_i == entry_p.grant_state);
+
   // A deferred snoop with data goes behind every waiting operation. One without data goes right
   // behind the youngest deferred snoop, or to the head of the wait list when there is none.
   always_comb begin
@@ -482,9 +487,9 @@ module chx_tracker_entry
     if (snoop_i) begin
       entry_d.grant_state = snoop_state_i;
     end
-    if (snoop_i && snoop_fold) begin
+    if (snoop_i && !snoop_complete && snoop_fold) begin
       entry_d.fill_state = snoop_state_i;
-    end else if (snoop_i) begin
+    end else if (snoop_i && !snoop_complete) begin
       if (entry_d.snoop_count == '0) begin
         entry_d.snoop_head = new_snoop;
       end
@@ -615,7 +620,7 @@ module chx_tracker_entry
   assign snoop_more_o = (entry_q.snoop_count > snoop_count_t'(1));
   assign snoop_tail_o = entry_q.snoop_tail;
   assign snoop_position_o = new_snoop.action.position;
-  assign snoop_fold_o = snoop_fold;
+  assign snoop_fold_o = snoop_fold && !snoop_complete;
   assign fill_performed_o = done_i && ((entry_q.op_kind == TOP_FILL) ||
       (entry_q.op_kind == TOP_FILL_ERR) || (entry_q.op_kind == TOP_GRANT));
 

@@ -19,6 +19,7 @@ module chx_tracker_snoop_list
     input snp_idx_t  [TRK_ENTRIES-1:0] entry_tail_i,
     input list_pos_t [TRK_ENTRIES-1:0] entry_position_i,
     input logic      [TRK_ENTRIES-1:0] entry_fold_i,
+    input go_state_e [TRK_ENTRIES-1:0] entry_state_i,
     input logic      [TRK_ENTRIES-1:0] entry_fill_performed_i,
 
     // Head loads, one a bank
@@ -54,9 +55,12 @@ module chx_tracker_snoop_list
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       link_d[bank].idx = result_i[bank].snoop_idx;
+      link_d[bank].complete = !result_i[bank].snoop_data &&
+          (result_i[bank].snoop_state == entry_state_i[result_i[bank].snoop_trk_idx]);
       link_d[bank].fold = entry_fold_i[result_i[bank].snoop_trk_idx];
       link_d[bank].owner = result_i[bank].snoop_trk_idx;
-      link_d[bank].prev_valid = entry_listed_i[result_i[bank].snoop_trk_idx];
+      link_d[bank].prev_valid = entry_listed_i[result_i[bank].snoop_trk_idx] &&
+          !link_d[bank].complete;
       link_d[bank].prev = entry_tail_i[result_i[bank].snoop_trk_idx];
       link_d[bank].action.position = entry_position_i[result_i[bank].snoop_trk_idx];
       link_d[bank].action.data = result_i[bank].snoop_data;

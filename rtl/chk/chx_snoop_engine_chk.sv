@@ -255,6 +255,13 @@ module chx_snoop_engine_chk
     c_link_fold :
     cover property (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].fold);
 
+    a_link_complete :
+    assert property (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].complete |->
+        !trk_snp_link_i[bank].prev_valid && !trk_snp_link_i[bank].fold &&
+        !trk_snp_link_i[bank].action.data);
+    c_link_complete :
+    cover property (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].complete);
+
     a_link_tail :
     assert property (trk_snp_link_valid_i[bank] && trk_snp_link_i[bank].prev_valid |->
         entry_valid_q[trk_snp_link_i[bank].prev] && listed_q[trk_snp_link_i[bank].prev] &&

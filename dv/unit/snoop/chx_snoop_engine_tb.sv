@@ -436,6 +436,7 @@ module chx_snoop_engine_tb;
         trk_idx_t owner = trk_idx_t'(snoops[uid].line);
         trk_snp_link_valid[bank] = 1'b1;
         trk_snp_link[bank].idx = snp_idx_t'(snoops[uid].dut_idx);
+        trk_snp_link[bank].complete = 1'b0;
         trk_snp_link[bank].fold = 1'b1;
         trk_snp_link[bank].owner = owner;
         trk_snp_link[bank].prev_valid = 1'b0;
@@ -452,6 +453,7 @@ module chx_snoop_engine_tb;
         snoop_t entry = snoops[uid];
         trk_snp_link_valid[bank] = 1'b1;
         trk_snp_link[bank].idx = snp_idx_t'(entry.dut_idx);
+        trk_snp_link[bank].complete = 1'b0;
         trk_snp_link[bank].fold = 1'b0;
         trk_snp_link[bank].prev_valid = defer_list.exists(line) && (defer_list[line].size() > 0);
         if (trk_snp_link[bank].prev_valid) begin

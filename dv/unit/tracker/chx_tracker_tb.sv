@@ -138,6 +138,7 @@ module chx_tracker_tb;
     bit          busy;
     bit          deferred;
     bit          fold;
+    bit          complete;
     bit          sent;
     bit          action_written;
     bit          linked;
@@ -199,6 +200,7 @@ module chx_tracker_tb;
   int unsigned longest_snoop_list;
   int unsigned snoop_links;
   int unsigned snoops_folded;
+  int unsigned snoops_complete;
   int unsigned snoops_on_error;
   int unsigned nodata_behind_data;
   int unsigned pop_and_append;
@@ -670,6 +672,12 @@ module chx_tracker_tb;
         last = position;
       end
     end
+    // A snoop without data that leaves the state the snoops before it leave has nothing to do
+    if (!outcome.snoop_data && (outcome.snoop_state == entry.grant_state)) begin
+      engine[outcome.snoop_idx].complete = 1'b1;
+      snoops_complete++;
+      return;
+    end
     entry.grant_state = outcome.snoop_state;
     if (!outcome.snoop_data && (kept == 0) && !entry.snoop_in_flight &&
         !entry.completion_issued && fill_pending) begin
@@ -1026,13 +1034,17 @@ module chx_tracker_tb;
                 !engine[link.idx].action_written, $sformatf(
               "link of snoop %0d that is not kept or was linked before", link.idx));
         check((link.action.data == engine[link.idx].action.data) &&
-                (link.fold == engine[link.idx].fold), $sformatf(
-              "link of snoop %0d has the wrong data need or fold", link.idx));
+                (link.fold == engine[link.idx].fold) &&
+                (link.complete == engine[link.idx].complete), $sformatf(
+              "link of snoop %0d has the wrong data need, fold or completion", link.idx));
         check(!link.fold || ((link.owner == engine[link.idx].owner) && !link.prev_valid), $sformatf(
               "folded snoop %0d names the wrong entry or a list tail", link.idx));
         engine[link.idx].action = link.action;
         engine[link.idx].action_written = 1'b1;
-        if (link.prev_valid) begin
+        if (link.complete) begin
+          check(!link.prev_valid, $sformatf("complete snoop %0d linked to a tail", link.idx));
+          engine[link.idx] = '{default: '0};
+        end else if (link.prev_valid) begin
           check(engine[link.prev].busy && engine[link.prev].deferred && !engine[link.prev].linked &&
                   (engine[link.prev].owner == engine[link.idx].owner), $sformatf(
                 "snoop %0d linked behind snoop %0d, which is not the tail of its list",
@@ -1688,8 +1700,8 @@ module chx_tracker_tb;
     $display("%0d snoops (%0d kept), %0d error grants, %0d strays, %0d violations, %0d CAM hits",
              snoop_ops, snoops_kept, errors_granted, strays, vio_seen, cam_hits);
     $display("%0d lookups masked a freed entry, %0d resets", masked_frees, resets);
-    $display("%0d deferred snoop links (%0d folded into a fill), longest list %0d", snoop_links,
-             snoops_folded, longest_snoop_list);
+    $display("%0d deferred snoop links (%0d folded into a fill, %0d complete at once), longest list %0d",
+             snoop_links, snoops_folded, snoops_complete, longest_snoop_list);
     $display("%0d snoops without data behind one with data, %0d pops with an append, %0d on errors",
              nodata_behind_data, pop_and_append, snoops_on_error);
     $display("%0d snoops kept ahead of waiting operations, %0d joins behind a kept snoop",
