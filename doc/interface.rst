@@ -186,9 +186,10 @@ A host message sent without a credit is logged as a violation and dropped.
 A credit the device returns in cycle t may be used by the host from cycle
 t+1. The device returns a snoop credit only after the snoop's response,
 and its data if it has any, have been sent, so you never have more than 32
-snoops in the device. A snoop answered between a grant and its data is
-complete only when the data has arrived and the snoop's state change has
-been made, so its credit can return long after its response. You must
+snoops in the device. A snoop answered between a grant and its data that
+owes data, or lowers the state below what earlier snoops left, is complete
+only when the data has arrived and the snoop's state change has been made,
+so its credit can return long after its response. You must
 therefore never make the data of a granted request wait for a snoop credit.
 The device returns at most one snoop credit a cycle, and usually within three
 cycles of the last of these events. It returns a grant credit
