@@ -92,6 +92,9 @@ module chx_snoop_engine_ref
         if (done_valid_i[bank] && done_idx_i[bank] == snp_idx_t'(entry)) begin
           performed_now[entry] = 1'b1;
         end
+        if (link_valid_i[bank] && link_i[bank].complete && link_i[bank].idx == snp_idx_t'(entry)) begin
+          performed_now[entry] = 1'b1;
+        end
         if (fill_valid_i[bank] && fold_q[entry] && !performed_q[entry] &&
             owner_q[entry] == fill_idx_i[bank]) begin
           performed_now[entry] = 1'b1;
