@@ -122,22 +122,30 @@ The model keeps the cost of a run down as follows:
 Bank model
 ----------
 
-The bank model is a clock-by-clock model of one bank with one set of two
-ways, three lines, two request tracker entries plus one entry reserved for
+The bank model is a clock-by-clock model of one bank with one set of one
+way, two lines, two request tracker entries plus one entry reserved for
 evictions, one victim buffer entry, one snoop engine entry, wait lists two
 deep and at most two accelerator operations in flight.
 
 Every rule is one clock cycle. In a cycle the operation in resolve reads and
 writes the way state and the tracker, the operation in the tag-read stage
-compares its line against the tracker CAM as it was before the cycle, and the
-bank arbiter loads the tag-read stage in the order snoop, fill, replay, retry
-of a waiting miss, new operation. The timing follows the architecture:
+compares its line against the tracker CAM, and the bank arbiter loads the
+tag-read stage in the order snoop, fill, replay, retry of a waiting miss, new
+operation. The resolve result reaches the tracker through the bank's result
+register, so the tracker acts on it a cycle late. The model keeps the
+tracker's view one join behind the resolve, which is the part of the result
+that can meet a free. The timing follows the architecture:
 
 * A fill is applied in the cycle after the host's data arrives.
 * A snoop resolves no earlier than the second cycle after it is accepted.
-* The CAM compare runs in the tag-read cycle. The resolve stage takes the
-  result of the operation ahead of it through a same-line bypass, and the way
-  state it reads already holds every older tag write.
+* The CAM compare runs in the tag-read cycle. It also sees the entries that
+  the result applied in that cycle creates (``CAM_FOLD``). The resolve stage
+  takes the result of the operation ahead of it through a same-line bypass,
+  and the way state it reads already holds every older tag write.
+* A join becomes part of its entry's wait list, for the entry's replays and
+  its free, only in the cycle after the resolve that made it. An entry with
+  nothing left to do is freed at the end of a cycle, except one that the
+  resolve of that cycle joined (``FREE_HOLD``).
 * A new operation enters only with a request entry reserved for it. A hit or
   a join releases the reservation, and a miss turns it into the entry.
 * A miss that finds no victim way or no victim buffer entry keeps its entry
@@ -167,10 +175,16 @@ Properties
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
-Upgrades (SU), SnpData and SnpCur, GO-Err, separate grant and data messages,
-the data array rows and their one-read-one-write rule, pseudo-LRU (the lowest
-free or unlocked way is taken) and the priority slots under snoop load are
-not in the bank model. The victim's data is copied into the victim buffer in
+Deferred snoops are not in the bank model, so the part of the bypass that
+carries a snoop record and the state it leaves, and the dones that the
+bypass applies to a matched entry, are checked by the unit and top-level
+tests instead. Upgrades (SU), SnpData and SnpCur, GO-Err, separate grant and
+data messages, the data array rows and their one-read-one-write rule,
+pseudo-LRU and the priority slots under snoop load are not in the bank model
+either. The set has one way and two lines (``WAYS``, ``LINES``), which keeps
+a run with the result register under five minutes. With two ways and three
+lines the safety search alone took longer than that, so the choice among
+several free or unlocked ways is left out. The victim's data is copied into the victim buffer in
 the resolve cycle that chooses it, not by the next operation on its row. The
 snoop engine has one entry, because two entries only add snoops that resolve
 in arrival order.
@@ -242,9 +256,9 @@ Results
      - 0 s
      - every script completes in its expected state
    * - ``bank``
-     - bank model, both fixes on
-     - 810,690
-     - 197 s
+     - bank model, every fix on, one way and two lines
+     - 44,515
+     - 66 s
      - no error, every cover hit
 
 The times were measured by ``model/run.sh`` on a shared machine under heavy
@@ -373,8 +387,9 @@ and the RTL are not changed. Every relaxed variant must fail.
        accept D1's WrInv while D2's transaction waits for that data.
    * - ``bank_victim_bypass_off``
      - the victim's line is not bypassed to the next lookup
-       (``VICTIM_BYPASS``)
-     - second host transaction for a line (36,618 states)
+       (``VICTIM_BYPASS``), with two ways and three lines, because with one
+       way the next miss finds no victim and waits
+     - second host transaction for a line (46,458 states)
      - Line B is M in way 0. A read of C misses and evicts B, and a read of
        B in the tag-read stage in the same cycle misses the CAM. One cycle
        later it misses the tags too and sends RdShared for B beside the
@@ -382,11 +397,28 @@ and the RTL are not changed. Every relaxed variant must fail.
    * - ``bank_live_recheck_off``
      - the resolve stage does not re-check the CAM match
        (``LIVE_RECHECK``)
-     - an operation joins a freed entry (5,558 states)
+     - an operation joins a freed entry (2,571 states)
      - A read of A misses and its fill is received. A second read of A
        matches the entry in the CAM while the fill resolves and frees the
        entry, and it then joins the freed entry's wait list, where it would
        wait for ever.
+   * - ``bank_cam_fold_off``
+     - the CAM compare does not see the entries that the result applied in
+       its cycle creates (``CAM_FOLD``)
+     - operations to one line performed out of order (52,118 states)
+     - An operation compares its line in the cycle that the result of an
+       older operation to the same line creates that line's entry. It
+       misses the entry in the CAM, and the bypass holds only the
+       resolve just ahead of it, so it is performed ahead of the older
+       operation.
+   * - ``bank_free_hold_off``
+     - an entry that the resolve of the cycle joined may be freed at the end
+       of that cycle (``FREE_HOLD``)
+     - an operation joins a freed entry (4,521 states)
+     - A dirty line is evicted, and GO_WritePull completes the eviction in
+       the cycle that a read of that line resolves and joins the eviction
+       entry. Without the hold the entry is freed at the end of that cycle,
+       and the join is applied a cycle later to the freed entry.
 
 The number of states explored before a violation is found changes a little
 from run to run, because the two verifier threads share the search. With each

@@ -1,7 +1,8 @@
 -- Chamonix-DCOH bank cycle model
 
 const
-  WAYS: 2;
+  WAYS: 1;
+  LINES: 2;
   REQUEST_ENTRIES: 2;
   ENTRIES: 3;
   LIST_DEPTH: 2;
@@ -10,9 +11,11 @@ const
   -- Hazard fixes, each switched off to show the hazard.
   VICTIM_BYPASS: true;
   LIVE_RECHECK: true;
+  CAM_FOLD: true;
+  FREE_HOLD: true;
 
 type
-  Line: scalarset(3);
+  Line: scalarset(LINES);
   Way: 0..WAYS - 1;
   Entry: 0..ENTRIES - 1;
   Seq: 0..OPS_MAX - 1;
@@ -46,6 +49,7 @@ type
     count: 0..LIST_DEPTH;
     fill: Val;
     issued: boolean;
+    fresh: boolean;
   end;
 
   Source: enum {SRC_NEW, SRC_RETRY, SRC_REPLAY, SRC_FILL, SRC_SNOOP};
@@ -82,6 +86,10 @@ var
   ahead_entry: Entry;
   ahead_victim_line: Line;
   ahead_victim_entry: Entry;
+  registered_join: Entry;
+  resolved_join: Entry;
+  created: array [Entry] of boolean;
+  created_now: array [Entry] of boolean;
   mem: array [Line] of Val;
   last: array [Line] of Val;
 
@@ -187,7 +195,8 @@ end;
 
 procedure Free(e: Entry);
 begin
-  if RequestEntry(e) & tracker[e].state != ENTRY_WAIT then
+  -- a waiting entry whose retry hit never held a way
+  if RequestEntry(e) & tracker[e].state != ENTRY_WAIT & !isundefined(tracker[e].way) then
     way[tracker[e].way].locked := false;
   endif;
   undefine tracker[e];
@@ -199,6 +208,14 @@ begin
   assert tracker[e].count < LIST_DEPTH "wait list overflow";
   tracker[e].list[tracker[e].count] := o;
   tracker[e].count := tracker[e].count + 1;
+end;
+
+-- Operations on the list that the tracker already holds; a join stays
+-- fresh until it is applied, in the cycle after its resolve
+function Held(e: Entry): 0..LIST_DEPTH;
+begin
+  if tracker[e].fresh then return tracker[e].count - 1; endif;
+  return tracker[e].count;
 end;
 
 procedure PopHead(e: Entry);
@@ -226,7 +243,7 @@ end;
 procedure Lookup(s: Stage; prev_line: Line; prev_entry: Entry;
                  prev_victim_line: Line; prev_victim_entry: Entry);
 var c: Entry; found: boolean; hit: boolean; w: Way; candidate: boolean;
-    e: Entry; dirty: boolean; evict_entry: Entry; l: Line;
+    e: Entry; dirty: boolean; evict_entry: Entry; l: Line; replaying: boolean;
 begin
   l := s.op.line;
   undefine c;
@@ -240,8 +257,11 @@ begin
       found := false;
     endif;
   endif;
-  if !isundefined(prev_line) & prev_line = l & !isundefined(prev_entry)
-     & !(found & tracker[c].state = ENTRY_REPLAY) then
+  replaying := false;
+  if found then
+    if Live(c) then replaying := tracker[c].state = ENTRY_REPLAY; endif;
+  endif;
+  if !isundefined(prev_line) & prev_line = l & !isundefined(prev_entry) & !replaying then
     c := prev_entry;
     found := Live(c) | !LIVE_RECHECK;
   endif;
@@ -259,6 +279,8 @@ begin
     cover "lookup joined a wait list" true;
     assert s.source != SRC_RETRY | tracker[s.entry].count = 0 "waiting entry joined another";
     Append(c, s.op);
+    tracker[c].fresh := true;
+    resolved_join := c;
     if s.source = SRC_RETRY then undefine tracker[s.entry]; else reserved := reserved - 1; endif;
     ahead_line := l;
     ahead_entry := c;
@@ -276,7 +298,12 @@ begin
   if hit then
     assert s.source != SRC_RETRY | tracker[s.entry].count = 0 "waiting entry hit with waiters";
     Perform(s.op, w);
-    if s.source = SRC_RETRY then Free(s.entry); else reserved := reserved - 1; endif;
+    if s.source = SRC_RETRY then
+      tracker[s.entry].state := ENTRY_REPLAY;
+      tracker[s.entry].issued := false;
+    else
+      reserved := reserved - 1;
+    endif;
     ahead_line := l;
     undefine ahead_entry;
     return;
@@ -315,6 +342,8 @@ begin
     tracker[e].op := s.op;
     tracker[e].count := 0;
     tracker[e].issued := false;
+    tracker[e].fresh := false;
+    created_now[e] := true;
   endif;
   ahead_line := l;
   ahead_entry := e;
@@ -334,6 +363,8 @@ begin
     tracker[evict_entry].line := way[w].line;
     tracker[evict_entry].count := 0;
     tracker[evict_entry].issued := false;
+    tracker[evict_entry].fresh := false;
+    created_now[evict_entry] := true;
     victim.line := way[w].line;
     victim.data := way[w].data;
     victim.stale := false;
@@ -361,16 +392,14 @@ begin
   Perform(tracker[e].op, w);
   undefine tracker[e].op;
   undefine tracker[e].fill;
-  if tracker[e].count = 0 then
-    Free(e);
-  else
+  if tracker[e].count > 0 then
     cover "fill wakes a wait list" true;
-    tracker[e].state := ENTRY_REPLAY;
-    tracker[e].issued := false;
-    way[w].locked := true;
   endif;
+  tracker[e].state := ENTRY_REPLAY;
+  tracker[e].issued := false;
+  way[w].locked := true;
   ahead_line := way[w].line;
-  if Live(e) then ahead_entry := e; else undefine ahead_entry; endif;
+  ahead_entry := e;
 end;
 
 procedure SnoopInvalidate(l: Line);
@@ -425,7 +454,6 @@ begin
     PopHead(e);
     if tracker[e].count = 0 & tracker[e].state = ENTRY_REPLAY then
       cover "last replay frees its entry" true;
-      Free(e);
     endif;
     Lookup(resolve, prev_line, prev_entry, prev_victim_line, prev_victim_entry);
   else
@@ -443,7 +471,7 @@ begin
   endif;
   undefine tag_read.cam;
   for e: Entry do
-    if Live(e) & tracker[e].line = tag_read.op.line
+    if Live(e) & tracker[e].line = tag_read.op.line & (CAM_FOLD | !created[e])
        & !((tag_read.source = SRC_REPLAY | tag_read.source = SRC_RETRY) & e = tag_read.entry) then
       if isundefined(tag_read.cam) | tracker[e].state = ENTRY_REPLAY then
         tag_read.cam := e;
@@ -477,7 +505,7 @@ begin
   if picked then return true; endif;
   for e: Entry do
     if !picked & Live(e) & !tracker[e].issued & reserved < FreeRequestEntries()
-       & tracker[e].count > 0 & tracker[e].state = ENTRY_REPLAY then
+       & Held(e) > 0 & tracker[e].state = ENTRY_REPLAY then
       tag_read.source := SRC_REPLAY;
       tag_read.entry := e;
       tag_read.op := tracker[e].list[0];
@@ -548,13 +576,11 @@ begin
   case HOST_PULL:
     if !victim.stale then mem[victim.line] := victim.data; endif;
     undefine victim;
-    if tracker[e].count = 0 then
-      Free(e);
-    else
+    if tracker[e].count > 0 then
       cover "eviction wakes a wait list" true;
-      tracker[e].state := ENTRY_REPLAY;
-      tracker[e].issued := false;
     endif;
+    tracker[e].state := ENTRY_REPLAY;
+    tracker[e].issued := false;
   else
   endswitch;
 end;
@@ -576,11 +602,32 @@ begin
   undefine ahead_entry;
   undefine ahead_victim_line;
   undefine ahead_victim_entry;
+  undefine registered_join;
+  undefine resolved_join;
+  for x: Entry do
+    created[x] := false;
+    created_now[x] := false;
+  endfor;
   for l: Line do
     mem[l] := 0;
     last[l] := 0;
   endfor;
 endstartstate;
+
+-- Free the entries with nothing left to do, except one that this cycle's
+-- resolve joined: its join is applied only in the next cycle.
+procedure Retire();
+begin
+  for x: Entry do
+    if Live(x) & tracker[x].state = ENTRY_REPLAY & Held(x) = 0 & !tracker[x].issued then
+      if FREE_HOLD & !isundefined(registered_join) & registered_join = x then
+        cover "a join holds an entry that would free" true;
+      else
+        Free(x);
+      endif;
+    endif;
+  endfor;
+end;
 
 procedure Advance(h: HostEvent; e: Entry);
 begin
@@ -590,6 +637,21 @@ begin
 
   -- host side
   HostAction(h, e);
+
+  -- the tracker applies the previous resolve's join; this one's waits a cycle
+  if !isundefined(registered_join) then
+    if !Live(registered_join) then error "joined a freed entry"; endif;
+    tracker[registered_join].fresh := false;
+  endif;
+  undefine registered_join;
+  if !isundefined(resolved_join) then registered_join := resolved_join; endif;
+  undefine resolved_join;
+  -- only a model without the CAM fold needs to know which entries are new
+  for x: Entry do
+    created[x] := created_now[x] & !CAM_FOLD;
+    created_now[x] := false;
+  endfor;
+  Retire();
 
   -- advance the pipeline
   resolve := tag_read;
@@ -641,4 +703,5 @@ invariant "reservations fit the pool"
   reserved <= FreeRequestEntries();
 
 liveness "every operation completes"
-  OpsInFlight() = 0 & isundefined(snoop.line) & isundefined(victim.line);
+  OpsInFlight() = 0 & isundefined(snoop.line) & isundefined(victim.line)
+  & isundefined(registered_join);

@@ -42,8 +42,10 @@ runs=(
   "relax_f;chx_msg;LAST_ADDRESS=0 RELAX_CLEAN_INVALIDATE_KEEPS_FRESH=true;;fail:host read returns the last write;"
   "relax_g;chx_msg;FIRST_ADDRESS=1 RELAX_WRINV_BEFORE_SNOOP=true;;fail:deadlock|liveness;"
   "bank;chx_bank;;;pass;"
-  "bank_victim_bypass_off;chx_bank;VICTIM_BYPASS=false;;fail:lookup of a line being evicted;"
+  "bank_victim_bypass_off;chx_bank;VICTIM_BYPASS=false WAYS=2 LINES=3;;fail:lookup of a line being evicted;"
   "bank_live_recheck_off;chx_bank;LIVE_RECHECK=false;;fail:joined a freed entry;"
+  "bank_cam_fold_off;chx_bank;CAM_FOLD=false;;fail:performed out of order|second host transaction|lookup of a line being evicted;"
+  "bank_free_hold_off;chx_bank;FREE_HOLD=false;;fail:joined a freed entry;"
 )
 
 passed=0
