@@ -88,8 +88,9 @@ Units
        reservation
    * - Snoop engine
      - ``chx_snoop_engine``
-     - 32 entries, dispatch to banks in arrival order, responses, the two
-       snoop-rule checks, latency measurement, snoop credit return
+     - 32 entries, dispatch to banks in arrival order, responses, deferred
+       snoop actions and list links, the two snoop-rule checks, latency
+       measurement, snoop credit return
    * - Eviction engine
      - ``chx_evict_engine``
      - victim buffer, write-pull, discard, stale and forwarded data
@@ -229,10 +230,53 @@ set word.
 The tracker's CAM result for the line (``trk_bank_match_i``) arrives in
 resolve. Its status fields show the entry as it is at the start of the
 resolve cycle, and an entry freed since the compare is reported as no match.
-The bank adds a bypass from the previous resolve of the same bank: when the
-current line equals the line for which the previous resolve created a
-request, an eviction or a waiting entry, that entry is the match. A tracker
-operation or replay that matches its own entry treats it as no match.
+That view holds every resolve result except the one of the previous resolve,
+which the tracker has not yet applied (see `Result register`_). The bank
+therefore applies the result waiting in its result register to the match
+before it decides. This same-line bypass serves snoops, accelerator
+operations and tracker operations alike:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result of the previous resolve
+     - Match seen by the current resolve
+   * - request, eviction or waiting entry created for the current line
+     - that entry, with the kind, way, victim buffer entry, mode and write of
+       the result, not granted and without data
+   * - join to the matched entry
+     - ``writes_waiting`` set when the joined operation is a write
+   * - done of the matched entry's fill, fill error or grant
+     - kind ``TRK_REPLAY``, and ``data_here`` set unless a deferred snoop is
+       queued on the entry
+   * - done of the matched entry's deferred snoop
+     - ``data_here`` set when the entry's completion is done and no other
+       deferred snoop is queued
+   * - done of a replay of a waiting matched entry
+     - kind ``TRK_REPLAY``
+   * - done of a write on the matched entry
+     - ``writes_waiting`` cleared when that write was the entry's only one
+   * - snoop recorded on the matched entry
+     - ``grant_state`` set to the state the snoop leaves, ``data_here``
+       cleared
+
+To make these rules exact, the match also carries ``completion_done``,
+``snoop_queued`` (a deferred snoop waits on the entry) and ``writes_single``
+(exactly one write is counted), and the CAM reports whether the result now
+applied joins, completes or records a snoop on the matched entry
+(``result_join``, ``result_done``, ``result_snoop``), so the bank compares no
+entry index. A result from two resolves back needs no
+bypass, because the tracker applied it at the end of the previous cycle and
+the CAM compare of that cycle already covered the entries it created. A
+tracker operation or replay that matches its own entry treats it as no match.
+
+Consider a read for ownership granted M whose data has not arrived. SnpInv
+and then SnpData of one host transaction resolve in consecutive cycles.
+SnpInv is answered RspIFwdM and recorded on the entry with the state I and
+data owed. While SnpData resolves, that record is still in the result
+register, so the bypass shows the entry at I and SnpData is answered RspIHitI
+with no data. Without the bypass it would be answered RspSFwdM with data that
+never exists, and its snoop engine entry would never free.
 
 For accelerator operations, resolve decides:
 
@@ -271,24 +315,37 @@ data from the array reads it in s4 and pushes it into the snoop data queue
 in s5. A snoop that finds the line in the victim buffer tells the eviction
 engine (``bank_evb_snoop_valid_o``), which sends the data and updates the
 victim's flags. A snoop that meets a grant whose data has not arrived is
-answered at once and recorded on the tracker entry (``snoop_valid`` with the
-data need and the state after the snoop); the tracker later sends it back as
-a ``TOP_SNOOP`` operation, which reads the data and changes the state.
+answered at once, marked deferred in its result to the snoop engine, and
+recorded on the tracker entry (``snoop_valid`` with the data need and the
+state after the snoop). The tracker later sends it back as a ``TOP_SNOOP``
+operation, which reads the data and changes the state, and reports the
+operation's completion to the snoop engine (see Deferred snoops).
 
-Bank outputs leave at fixed points counted from the grant cycle: the tracker
-result in s3 (applied by the tracker at the end of that cycle), the write
-completion, snoop result, walk answer and statistics in s4, and read data,
-victim data and snoop data in s5. A tag write also rides in any slot whose
-operation reads no tags, and operations that may allocate are throttled so
-the four-entry pending tag write queue never overflows. Victim choice uses
-the tracker's ``locked_ways`` for the set, except that a tracker operation
-may reuse its own entry's way. A deferred snoop acts only on the way that
-still holds its line and only lowers its state; if it invalidates a way that
-is upgrading again, the bank reports ``upgrade_lost``.
+Bank outputs leave at fixed points counted from the grant cycle: the write
+completion, snoop result, tracker result, walk answer and statistics in s4,
+and read data, victim data and snoop data in s5. A tag write also rides in
+any slot whose operation reads no tags, and operations that may allocate are
+throttled so the four-entry pending tag write queue never overflows. Victim
+choice uses the tracker's ``locked_ways`` for the set, except that a tracker
+operation may reuse its own entry's way. A deferred snoop acts only on the
+way that still holds its line and only lowers its state. If it invalidates a
+way that is upgrading again, the bank reports ``upgrade_lost``.
 
 The hit and miss statistics count new accelerator operations only: a hit is
 an operation performed at once, and a join, request or wait counts as a
 miss.
+
+Result register
+~~~~~~~~~~~~~~~
+
+Resolve registers its whole tracker result (``rsv_trk_t``) at the end of s3.
+The register drives ``bank_trk_result_o`` during s4, and the tracker applies
+it to its entries at the end of s4, so the next state of every tracker entry
+depends only on registered inputs. The take of the eviction offer is
+registered with it (``bank_trk_evict_token_take_o`` is high in s4). The
+tracker replaces a taken offer only at the end of s4, so a resolve in s4 sees
+the taken offer still valid and must not use it. A miss in that cycle that
+needs an eviction entry waits as when no offer is made.
 
 Data array
 ~~~~~~~~~~
@@ -319,17 +376,26 @@ Transaction tracker
 Each entry holds one line: its kind (read, own, upgrade, uncached write,
 eviction, waiting for a resource, replaying), the request and its grant,
 the fill buffer slot of its data, the primary operation, the wait list, the
-way it fills, the victim buffer entry of an eviction, and up to four deferred
-snoops. There is at most one entry a line.
+way it fills, the victim buffer entry of an eviction, and its list of
+deferred snoops. There is at most one entry a line.
 
 The tracker offers each bank a reserved entry for new operations while more
 than ``TRK_EVICT_RESERVE`` entries are free, and an eviction entry while any
 is free. Offers are distinct entries and are refilled in the cycle after
-they are taken.
+they are taken. An entry that frees at the done of its last operation can be
+offered for the next cycle. A request that a result creates is sent straight
+from the result when no entry waits to send one.
 
 The CAM compares each bank's s2 line against every live entry and returns
-the result in s3. Grants are applied in the cycle after the host channel
-interface accepts them and are never stalled. Data messages name their fill
+the result in s3. The compare also covers the entries that the bank's result
+register creates in that cycle (a request, a waiting entry or an eviction),
+and a request's allocated way counts as locked for its set, so a lookup finds
+an entry whose result is applied in the same cycle as the compare. Resolve
+results are applied at the end of s4, the cycle after the resolve that made
+them, in resolve order.
+
+Grants are applied in the cycle after the host channel interface accepts
+them and are never stalled. Data messages name their fill
 buffer slot. When an entry has both grant and data (or a grant that carries
 none) it sends a tracker operation to its bank:
 
@@ -354,7 +420,12 @@ none) it sends a tracker operation to its bank:
    * - ``TOP_SNOOP``
      - perform a deferred snoop: send its data if needed, set the state
 
-Each bank's issue logic picks one entry a cycle. The pick is registered and
+Each bank's issue logic picks one entry a cycle. A completion that a grant or
+data message makes ready in the cycle it is accepted is picked beside the
+issue arbiter when the arbiter has no entry to offer, so the host channel
+registers do not reach the arbiter. No entry is picked in a cycle whose
+results report a lost shared copy, because that entry may be an upgrade whose
+grant was just applied and that must now wait for its data. The pick is registered and
 applied to its entry in the next cycle, where the operation is built, and the
 built operation is offered to the bank in the cycle after that, straight from
 its register when no older operation is queued. A fill reads the fill buffer
@@ -364,28 +435,119 @@ is first offered, so ``trk_bank_op_o.data`` holds the line.
 Evictions are answered through the eviction engine (``trk_evb_pull_o``) and
 uncached writes through the accelerator port (``trk_axi_pull_o``). An entry
 is freed when its host transaction is complete and its wait list is empty.
+
+An entry that a lookup of either bank matched in s3 is not freed in that
+cycle. The result of that lookup is then in the result register, and an
+entry that this result names is not freed before the result is applied, so
+an operation that joins an entry in the cycle the entry would otherwise free
+is never lost. For example, a dirty eviction entry for line V has its
+GO_WritePull, and a read of V resolves with the entry live and joins it. If
+V's data leaves in that cycle, the entry stays valid until the join is
+applied, and the read then replays from its wait list.
+
 Writes that waited on an entry when it was granted E or M replay before a
 deferred snoop on that entry is performed.
 
-A deferred snoop that needs no data only lowers the line (S or E to S or I),
-so it is performed right after the fill or the youngest deferred snoop still
-pending, before any waiting operation replays. A deferred snoop that needs
-data (the line is or will be M, including writes that replay first) keeps
-its place in the wait list, behind the operations that joined before it and
-ahead of those that joined after it. While any deferred snoop is pending,
-later snoops to the line are answered from the entry's effective state, never
-from the way.
+Deferred snoops
+~~~~~~~~~~~~~~~
+
+A snoop that meets a granted entry before its fill, or ahead of writes that
+wait on an ownership grant, is answered at once and deferred. It keeps its
+snoop engine entry, which holds the deferred action: whether data is owed,
+the state the snoop leaves, and the snoop's position among the tracker
+entry's waiting operations. The tracker entry links its deferred snoops into
+a list in arrival order. It holds the head and tail of the list, a copy of
+the head's action, the number of snoops in the list and how many of the
+youngest of them still wait for the fill. Each snoop engine entry holds the
+link to the next snoop of its list. A line can therefore have as many
+deferred snoops as the snoop engine has entries.
+
+A deferred snoop that needs no data only lowers the line (S or E to S or I).
+When it leaves the state that the snoops before it already leave, it has
+nothing to do. It joins no list and is complete at once, so its engine entry
+frees when its response has left. Otherwise a host that keeps sending such
+snoops would hold the wait list behind them for ever. When it meets a fill that has not yet been issued, and no deferred snoop of
+the entry is pending or in flight, it is folded into the fill. The fill then
+installs the state the snoop leaves, and the snoop joins no list. Its engine
+entry records the tracker entry and is freed when that entry's fill, fill
+error or grant has been performed. Any other deferred snoop without data
+takes the position of the youngest deferred snoop still pending, or the head
+of the wait list when there is none, so it is performed right after the fill
+or that snoop and before any waiting operation replays. A deferred snoop that
+needs data (the line is or will be M, including writes that replay first)
+keeps its place in the wait list, behind the operations that joined before it
+and ahead of those that joined after it. A snoop deferred before the entry's
+fill also waits for the fill. Positions never decrease along a list, so the
+entry compares only the head's position with its wait list. When they are
+equal, the entry sends the head as a ``TOP_SNOOP`` operation, and the
+waiting operation at that position waits until the snoop has been performed.
+
+The head leaves the list when the pick of its ``TOP_SNOOP`` operation is
+applied. In the next cycle the tracker sends the snoop's index to the snoop
+engine, which reads the next snoop's link and action into a register, and in
+the cycle after that the tracker loads them as the new head. The operation
+that took the old head is still in flight then, so the entry never picks with
+a stale head. A snoop deferred on an entry whose list is empty after that
+cycle's pick becomes the head at once. The tracker writes each new link and
+action into the engine in the cycle after it applies the resolve result. A
+snoop deferred in the cycle that its predecessor's pick is applied either
+becomes the head at once or follows another pending snoop, so every link that
+is read was written in an earlier cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``trk_snp_link_valid_o``, ``trk_snp_link_o``
+     - tracker to engine, one a bank
+     - a deferred snoop's action, and the list tail it follows when the list
+       was not empty, or the tracker entry whose fill it is folded into, or
+       that it is complete
+   * - ``trk_snp_next_idx_o``
+     - tracker to engine, one a bank
+     - the snoop that has just left its list
+   * - ``snp_trk_next_o``
+     - engine to tracker, one a bank
+     - that snoop's successor: index, opcode, uqid and action
+   * - ``trk_snp_done_valid_o``, ``trk_snp_done_idx_o``
+     - tracker to engine, one a bank
+     - the bank has performed a ``TOP_SNOOP`` operation
+   * - ``trk_snp_fill_valid_o``, ``trk_snp_fill_idx_o``
+     - tracker to engine, one a bank
+     - the bank has performed the fill, fill error or grant of a tracker
+       entry, and so every snoop folded into it
+
+None of these has a handshake, so the lists never hold a snoop or its
+response back.
+
+While any deferred snoop of an entry is pending or in flight, later snoops to
+the line are answered from the entry's effective state (the state that the
+youngest deferred snoop leaves, which the entry keeps in its grant state),
+never from the way, and the entry is not freed.
 
 Snoop engine
 ------------
 
-A snoop takes an entry when the host channel interface hands it over and
-keeps it until its response and any data have left. Snoops are queued per
-bank in arrival order and resolve in that order. The response leaves as soon
-as resolve has decided it and response credit is available. The engine
-checks the two snoop rules (a grant for a line with an unanswered snoop; a
-second snoop to a line whose unanswered snoop carries another host
-transaction tag) and reports violations.
+A snoop takes an entry when the host channel interface hands it over.
+Snoops are queued per bank in arrival order and resolve in that order. The
+response leaves as soon as resolve has decided it and response credit is
+available. The engine checks the two snoop rules (a grant for a line with an
+unanswered snoop; a second snoop to a line whose unanswered snoop carries
+another host transaction tag) and reports violations.
+
+An entry is freed when three things have happened: its response has been
+taken, its data has been sent if the response carries data, and its deferred
+action has been performed in the bank if the snoop was deferred. Resolve
+marks a deferred snoop in its result to the engine
+(``bank_snp_result_o.deferred``), so the engine knows it before the response
+can leave. The tracker reports each ``TOP_SNOOP`` operation and each fill
+that the bank has performed, and each snoop that is complete at once. A deferred snoop's entry is never freed by its
+response alone, because a freed entry could be taken by a snoop to another
+line while it is still linked, which would join the two lists, and the line
+could keep a state above the one the host was told. An entry's link, action
+and fill are cleared when it is allocated.
 
 The engine reports the latency of every response as seen at the ports, from
 the cycle the snoop was accepted on ``h2d_req`` to the cycle its response is
@@ -394,10 +556,10 @@ its age (``hif_snp_req_age_o``, cycles since acceptance, saturating at 255).
 The entry's counter starts at that age plus two, for the acceptance cycle
 and the egress register, and counts until the response is taken.
 
-When an entry is freed (response taken, and data sent if any) the engine
-returns one snoop credit to the host through the host channel interface
-(``snp_hif_req_credit_o``, one a cycle, freed entries beyond that wait in a
-counter). The host therefore never has more than 32 snoops in the device.
+When an entry is freed the engine returns one snoop credit to the host
+through the host channel interface (``snp_hif_req_credit_o``, one a cycle,
+freed entries beyond that wait in a counter). The host therefore never has
+more than 32 snoops in the device.
 
 Eviction engine
 ---------------

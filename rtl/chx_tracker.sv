@@ -42,6 +42,14 @@ module chx_tracker
     input  trk_idx_t                 axi_trk_pull_done_idx_i,
     output logic                     trk_snp_grant_valid_o,
     output line_addr_t               trk_snp_grant_line_o,
+    output logic         [BANKS-1:0] trk_snp_link_valid_o,
+    output snp_link_t    [BANKS-1:0] trk_snp_link_o,
+    output snp_idx_t     [BANKS-1:0] trk_snp_next_idx_o,
+    input  snp_head_t    [BANKS-1:0] snp_trk_next_i,
+    output logic         [BANKS-1:0] trk_snp_done_valid_o,
+    output snp_idx_t     [BANKS-1:0] trk_snp_done_idx_o,
+    output logic         [BANKS-1:0] trk_snp_fill_valid_o,
+    output trk_idx_t     [BANKS-1:0] trk_snp_fill_idx_o,
     input  logic                     ctl_trk_drain_active_i,
     input  line_range_t  [      1:0] ctl_trk_drain_range_i,
     output logic                     trk_ctl_range_busy_o,
@@ -51,7 +59,7 @@ module chx_tracker
 );
 
   localparam int unsigned WakePeriodWidth = 6;
-  localparam int unsigned VioSources = 2 + BANKS;
+  localparam int unsigned VioSources = 2;
 
   // Entry state, one element an entry
   logic            [    TRK_ENTRIES-1:0] entry_valid;
@@ -65,6 +73,11 @@ module chx_tracker
   logic            [    TRK_ENTRIES-1:0] entry_vb_valid;
   vb_idx_t         [    TRK_ENTRIES-1:0] entry_vb_idx;
   logic            [    TRK_ENTRIES-1:0] entry_writes_waiting;
+  logic            [    TRK_ENTRIES-1:0] entry_writes_single;
+  logic            [    TRK_ENTRIES-1:0] entry_completion_done;
+  logic            [    TRK_ENTRIES-1:0] entry_snoop_queued;
+  logic            [    TRK_ENTRIES-1:0] entry_hold;
+  logic            [    TRK_ENTRIES-1:0] cam_hold                 [BANKS];
   region_mode_e    [    TRK_ENTRIES-1:0] entry_mode;
   d2h_req_opcode_e [    TRK_ENTRIES-1:0] entry_opcode;
   logic            [    TRK_ENTRIES-1:0] entry_request_pending;
@@ -73,6 +86,7 @@ module chx_tracker
   logic            [    TRK_ENTRIES-1:0] entry_write_pull_pending;
   logic            [    TRK_ENTRIES-1:0] entry_write_pull_error;
   logic            [    TRK_ENTRIES-1:0] entry_op_ready;
+  logic            [    TRK_ENTRIES-1:0] entry_op_ready_now;
   trk_op_kind_e    [    TRK_ENTRIES-1:0] entry_op_kind;
   logic            [    TRK_ENTRIES-1:0] entry_op_from_list;
   logic            [    TRK_ENTRIES-1:0] entry_op_fill_read;
@@ -88,8 +102,24 @@ module chx_tracker
   snp_opcode_e     [    TRK_ENTRIES-1:0] entry_snoop_opcode;
   uqid_t           [    TRK_ENTRIES-1:0] entry_snoop_uqid;
   go_state_e       [    TRK_ENTRIES-1:0] entry_snoop_state;
-  logic            [    TRK_ENTRIES-1:0] entry_snoop_overflow;
+  logic            [    TRK_ENTRIES-1:0] entry_snoop_listed;
+  logic            [    TRK_ENTRIES-1:0] entry_snoop_more;
+  snp_idx_t        [    TRK_ENTRIES-1:0] entry_snoop_tail;
+  list_pos_t       [    TRK_ENTRIES-1:0] entry_snoop_position;
+  logic            [    TRK_ENTRIES-1:0] entry_snoop_fold;
+  logic            [    TRK_ENTRIES-1:0] entry_fill_performed;
   logic            [    TRK_ENTRIES-1:0] entry_free;
+  logic            [    TRK_ENTRIES-1:0] entry_free_at_done;
+
+  // Requests created by this cycle's results
+  logic            [          BANKS-1:0] new_request_valid;
+  trk_idx_t        [          BANKS-1:0] new_request_idx;
+  d2h_req_opcode_e [          BANKS-1:0] new_request_opcode;
+  line_addr_t      [          BANKS-1:0] new_request_line;
+
+  // Head loads of the deferred snoop lists, one a bank
+  logic            [          BANKS-1:0] snoop_reload_valid;
+  trk_idx_t        [          BANKS-1:0] snoop_reload_entry;
 
   // Token bookkeeping
   logic            [    TRK_ENTRIES-1:0] entry_settle;
@@ -109,6 +139,9 @@ module chx_tracker
   logic            [          BANKS-1:0] issue_apply_from_list;
   op_ref_t         [          BANKS-1:0] issue_apply_next;
   logic            [    TRK_ENTRIES-1:0] bank_ready               [BANKS];
+  logic            [    TRK_ENTRIES-1:0] bank_ready_now           [BANKS];
+  logic            [          BANKS-1:0] direct_valid;
+  trk_idx_t        [          BANKS-1:0] direct_idx;
   logic                                  fill_priority_q;
 
   // Host side
@@ -145,6 +178,7 @@ module chx_tracker
   // Wake-up of waiting entries
   logic            [WakePeriodWidth-1:0] wake_timer_q;
   logic                                  wake_q;
+  logic                                  wake_late_q;
   logic                                  wake_d;
 
   // Violations
@@ -161,6 +195,8 @@ module chx_tracker
     logic [BANKS-1:0] lost_hit;
     logic [BANKS-1:0] release_hit;
     logic [BANKS-1:0] apply_hit;
+    logic [BANKS-1:0] reload_hit;
+    snp_head_t reload_head;
     // Each event takes only its own fields of the result that names this entry
     /* verilator lint_off UNUSEDSIGNAL */
     rsv_trk_t request_result;
@@ -185,6 +221,7 @@ module chx_tracker
       apply_kind = issue_apply_kind[0];
       apply_from_list = issue_apply_from_list[0];
       apply_next = issue_apply_next[0];
+      reload_head = snp_trk_next_i[0];
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         request_hit[bank] = bank_trk_result_i[bank].request_valid &&
             (bank_trk_result_i[bank].request_idx == trk_idx_t'(entry));
@@ -203,6 +240,8 @@ module chx_tracker
         release_hit[bank] = bank_trk_result_i[bank].release_valid &&
             (bank_trk_result_i[bank].release_idx == trk_idx_t'(entry));
         apply_hit[bank] = issue_apply_valid[bank] && (issue_apply_idx[bank] == trk_idx_t'(entry));
+        reload_hit[bank] = snoop_reload_valid[bank] &&
+            (snoop_reload_entry[bank] == trk_idx_t'(entry));
         if (request_hit[bank]) request_result = bank_trk_result_i[bank];
         if (wait_hit[bank]) wait_result = bank_trk_result_i[bank];
         if (evict_hit[bank]) evict_result = bank_trk_result_i[bank];
@@ -213,6 +252,7 @@ module chx_tracker
           apply_from_list = issue_apply_from_list[bank];
           apply_next = issue_apply_next[bank];
         end
+        if (reload_hit[bank]) reload_head = snp_trk_next_i[bank];
       end
     end
 
@@ -275,6 +315,8 @@ module chx_tracker
         .data_slot_i(hif_trk_data_slot_i),
         .evict_done_i(evb_trk_done_valid_i && (evb_trk_done_idx_i == trk_idx_t'(entry))),
         .write_done_i(axi_trk_pull_done_valid_i && (axi_trk_pull_done_idx_i == trk_idx_t'(entry))),
+        .snoop_reload_i(|reload_hit),
+        .snoop_reload_head_i(reload_head),
         .clean_grant_now_i(clean_grant_now),
         .data_now_i(hif_trk_data_valid_i && (hif_trk_data_cqid_i == trk_idx_t'(entry))),
         .data_now_slot_i(hif_trk_data_slot_i),
@@ -284,7 +326,8 @@ module chx_tracker
         .pick_kind_i(apply_kind),
         .pick_from_list_i(apply_from_list),
         .pick_next_i(apply_next),
-        .wake_i(wake_q),
+        .wake_i(wake_q || wake_late_q),
+        .hold_i(entry_hold[entry]),
         .valid_o(entry_valid[entry]),
         .kind_o(entry_kind[entry]),
         .line_o(entry_line[entry]),
@@ -296,6 +339,9 @@ module chx_tracker
         .vb_valid_o(entry_vb_valid[entry]),
         .vb_idx_o(entry_vb_idx[entry]),
         .writes_waiting_o(entry_writes_waiting[entry]),
+        .writes_single_o(entry_writes_single[entry]),
+        .completion_done_o(entry_completion_done[entry]),
+        .snoop_queued_o(entry_snoop_queued[entry]),
         .mode_o(entry_mode[entry]),
         .opcode_o(entry_opcode[entry]),
         .request_pending_o(entry_request_pending[entry]),
@@ -307,6 +353,7 @@ module chx_tracker
         .op_kind_o(entry_op_kind[entry]),
         .op_from_list_o(entry_op_from_list[entry]),
         .op_fill_read_o(entry_op_fill_read[entry]),
+        .op_ready_now_o(entry_op_ready_now[entry]),
         .data_held_o(entry_data_held[entry]),
         .fill_slot_o(entry_fill_slot[entry]),
         .fill_state_o(entry_fill_state[entry]),
@@ -319,8 +366,14 @@ module chx_tracker
         .snoop_head_opcode_o(entry_snoop_opcode[entry]),
         .snoop_head_uqid_o(entry_snoop_uqid[entry]),
         .snoop_head_state_o(entry_snoop_state[entry]),
-        .snoop_overflow_o(entry_snoop_overflow[entry]),
-        .free_o(entry_free[entry])
+        .snoop_listed_o(entry_snoop_listed[entry]),
+        .snoop_more_o(entry_snoop_more[entry]),
+        .snoop_tail_o(entry_snoop_tail[entry]),
+        .snoop_position_o(entry_snoop_position[entry]),
+        .snoop_fold_o(entry_snoop_fold[entry]),
+        .fill_performed_o(entry_fill_performed[entry]),
+        .free_o(entry_free[entry]),
+        .free_at_done_o(entry_free_at_done[entry])
     );
   end
 
@@ -331,7 +384,7 @@ module chx_tracker
       .entry_valid_i               (entry_valid),
       .entry_settle_i              (entry_settle),
       .entry_release_i             (entry_release),
-      .entry_free_any_i            (|entry_free),
+      .entry_free_i                (entry_free_at_done),
       .trk_bank_token_valid_o      (trk_bank_token_valid_o),
       .trk_bank_token_idx_o        (trk_bank_token_idx_o),
       .bank_trk_token_take_i       (bank_trk_token_take_i),
@@ -349,6 +402,7 @@ module chx_tracker
         .rst_ni                (rst_ni),
         .lookup_valid_i        (bank_trk_lookup_valid_i[bank]),
         .lookup_line_i         (bank_trk_lookup_line_i[bank]),
+        .result_i              (bank_trk_result_i[bank]),
         .entry_valid_i         (entry_valid),
         .entry_line_i          (entry_line),
         .entry_kind_i          (entry_kind),
@@ -359,15 +413,34 @@ module chx_tracker
         .entry_way_i           (entry_way),
         .entry_vb_valid_i      (entry_vb_valid),
         .entry_vb_idx_i        (entry_vb_idx),
-        .entry_writes_waiting_i(entry_writes_waiting),
-        .entry_mode_i          (entry_mode),
-        .match_o               (trk_bank_match_o[bank])
+        .entry_writes_waiting_i (entry_writes_waiting),
+        .entry_writes_single_i  (entry_writes_single),
+        .entry_completion_done_i(entry_completion_done),
+        .entry_snoop_queued_i   (entry_snoop_queued),
+        .entry_mode_i           (entry_mode),
+        .match_o                (trk_bank_match_o[bank]),
+        .hold_o                 (cam_hold[bank])
     );
 
     always_comb begin
       for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
         bank_ready[bank][entry] = entry_op_ready[entry] &&
             (line_bank(entry_line[entry]) == 1'(bank));
+        bank_ready_now[bank][entry] = entry_op_ready_now[entry] &&
+            (line_bank(entry_line[entry]) == 1'(bank));
+      end
+    end
+
+    // Only the entries named by this cycle's response and data message can become ready now
+    always_comb begin
+      direct_valid[bank] = 1'b0;
+      direct_idx[bank] = hif_trk_data_cqid_i;
+      if (hif_trk_data_valid_i && bank_ready_now[bank][hif_trk_data_cqid_i]) begin
+        direct_valid[bank] = 1'b1;
+      end
+      if (hif_trk_rsp_valid_i && bank_ready_now[bank][hif_trk_rsp_i.cqid]) begin
+        direct_valid[bank] = 1'b1;
+        direct_idx[bank] = hif_trk_rsp_i.cqid;
       end
     end
 
@@ -398,6 +471,10 @@ module chx_tracker
         .snoop_opcode_i   (entry_snoop_opcode),
         .snoop_uqid_i     (entry_snoop_uqid),
         .snoop_state_i    (entry_snoop_state),
+        .lost_any_i       (bank_trk_result_i[0].upgrade_lost_valid ||
+                           bank_trk_result_i[1].upgrade_lost_valid),
+        .direct_valid_i   (direct_valid[bank]),
+        .direct_idx_i     (direct_idx[bank]),
         .join_valid_i     (bank_trk_result_i[bank].join_valid),
         .join_idx_i       (bank_trk_result_i[bank].join_idx),
         .join_op_i        (bank_trk_result_i[bank].join_op),
@@ -420,6 +497,24 @@ module chx_tracker
     );
   end
 
+  // A result's own request goes before its eviction, which waits for the entry pick
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      new_request_valid[bank]  = bank_trk_result_i[bank].request_valid;
+      new_request_idx[bank]    = bank_trk_result_i[bank].request_idx;
+      new_request_opcode[bank] = bank_trk_result_i[bank].request_opcode;
+      new_request_line[bank]   = bank_trk_result_i[bank].request_line;
+    end
+  end
+
+  // Entries matched in resolve by either bank
+  always_comb begin
+    entry_hold = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      entry_hold = entry_hold | cam_hold[bank];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_priority_q <= 1'b0;
@@ -427,6 +522,33 @@ module chx_tracker
       fill_priority_q <= !fill_priority_q;
     end
   end
+
+  // Deferred snoop lists
+  chx_tracker_snoop_list u_snoop_list (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .result_i               (bank_trk_result_i),
+      .apply_valid_i          (issue_apply_valid),
+      .apply_idx_i            (issue_apply_idx),
+      .apply_kind_i           (issue_apply_kind),
+      .entry_head_idx_i       (entry_snoop_idx),
+      .entry_listed_i         (entry_snoop_listed),
+      .entry_more_i           (entry_snoop_more),
+      .entry_tail_i           (entry_snoop_tail),
+      .entry_position_i       (entry_snoop_position),
+      .entry_fold_i           (entry_snoop_fold),
+      .entry_state_i          (entry_grant_state),
+      .entry_fill_performed_i (entry_fill_performed),
+      .reload_valid_o         (snoop_reload_valid),
+      .reload_entry_o         (snoop_reload_entry),
+      .trk_snp_link_valid_o   (trk_snp_link_valid_o),
+      .trk_snp_link_o         (trk_snp_link_o),
+      .trk_snp_next_idx_o     (trk_snp_next_idx_o),
+      .trk_snp_done_valid_o   (trk_snp_done_valid_o),
+      .trk_snp_done_idx_o     (trk_snp_done_idx_o),
+      .trk_snp_fill_valid_o   (trk_snp_fill_valid_o),
+      .trk_snp_fill_idx_o     (trk_snp_fill_idx_o)
+  );
 
   // Fill buffer read, at most one bank a cycle, in the cycle after the pick
   always_comb begin
@@ -456,6 +578,10 @@ module chx_tracker
       .entry_write_pull_pending_i(entry_write_pull_pending),
       .entry_write_pull_error_i  (entry_write_pull_error),
       .entry_primary_i           (entry_primary),
+      .new_request_valid_i       (new_request_valid),
+      .new_request_idx_i         (new_request_idx),
+      .new_request_opcode_i      (new_request_opcode),
+      .new_request_line_i        (new_request_line),
       .hif_trk_rsp_valid_i       (hif_trk_rsp_valid_i),
       .hif_trk_rsp_i             (hif_trk_rsp_i),
       .hif_trk_data_valid_i      (hif_trk_data_valid_i),
@@ -542,13 +668,17 @@ module chx_tracker
     end
   end
 
+  // A wake is held for a second cycle, because a miss that resolved just before it becomes a
+  // waiting entry only when its result is applied a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_timer_q <= '0;
       wake_q <= 1'b0;
+      wake_late_q <= 1'b0;
     end else begin
       wake_timer_q <= wake_timer_q + 1'b1;
       wake_q <= wake_d;
+      wake_late_q <= wake_q;
     end
   end
 
@@ -576,21 +706,8 @@ module chx_tracker
   );
 
   // Violations, one a cycle
-  always_comb begin
-    vio_sources[0] = rsp_vio;
-    vio_sources[1] = data_vio;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      vio_sources[2+bank] = '0;
-      vio_sources[2+bank].valid = bank_trk_result_i[bank].snoop_valid &&
-          entry_snoop_overflow[bank_trk_result_i[bank].snoop_trk_idx];
-      vio_sources[2+bank].kind = VIO_SNOOP_CONFLICT;
-      vio_sources[2+bank].channel = CH_H2D_REQ;
-      vio_sources[2+bank].opcode = 4'(bank_trk_result_i[bank].snoop_opcode);
-      vio_sources[2+bank].tag = bank_trk_result_i[bank].snoop_uqid;
-      vio_sources[2+bank].line_valid = 1'b1;
-      vio_sources[2+bank].line = entry_line[bank_trk_result_i[bank].snoop_trk_idx];
-    end
-  end
+  assign vio_sources[0] = rsp_vio;
+  assign vio_sources[1] = data_vio;
 
   chx_tracker_vio #(
       .SOURCES(VioSources)

@@ -24,6 +24,14 @@ module chx_snoop_engine_inv_chk
     input logic                      hif_snp_rsp_ready_i,
     input logic                      hif_snp_data_sent_valid_i,
     input snp_idx_t                  hif_snp_data_sent_idx_i,
+    input logic        [  BANKS-1:0] trk_snp_link_valid_i,
+    input snp_link_t   [  BANKS-1:0] trk_snp_link_i,
+    input snp_idx_t    [  BANKS-1:0] trk_snp_next_idx_i,
+    input snp_head_t   [  BANKS-1:0] snp_trk_next_o,
+    input logic        [  BANKS-1:0] trk_snp_done_valid_i,
+    input snp_idx_t    [  BANKS-1:0] trk_snp_done_idx_i,
+    input logic        [  BANKS-1:0] trk_snp_fill_valid_i,
+    input trk_idx_t    [  BANKS-1:0] trk_snp_fill_idx_i,
     input logic        [ENTRIES-1:0] entry_valid_q
 );
 
@@ -42,6 +50,13 @@ module chx_snoop_engine_inv_chk
   logic            [ ENTRIES-1:0]                dispatched_now;
   logic            [ ENTRIES-1:0]                dispatched_again;
   logic                                          rsp_fire;
+  logic            [ ENTRIES-1:0]                deferred_q;
+  logic            [ ENTRIES-1:0]                performed_now;
+  logic            [ ENTRIES-1:0]                listed_q;
+  logic            [ ENTRIES-1:0]                behind_q;
+  snp_idx_t        [ ENTRIES-1:0]                ahead_q;
+  logic            [ ENTRIES-1:0]                has_next_q;
+  snp_idx_t        [ ENTRIES-1:0]                next_q;
 
   snp_idx_t        [   BANKS-1:0]                dispatch_idx;
 
@@ -86,7 +101,20 @@ module chx_snoop_engine_inv_chk
       .credits_owed_o    (credits_owed_q),
       .retire_o          (retire),
       .dispatched_o      (dispatched_now),
-      .dispatched_again_o(dispatched_again)
+      .dispatched_again_o(dispatched_again),
+      .link_valid_i      (trk_snp_link_valid_i),
+      .link_i            (trk_snp_link_i),
+      .done_valid_i      (trk_snp_done_valid_i),
+      .done_idx_i        (trk_snp_done_idx_i),
+      .fill_valid_i      (trk_snp_fill_valid_i),
+      .fill_idx_i        (trk_snp_fill_idx_i),
+      .deferred_o        (deferred_q),
+      .performed_now_o   (performed_now),
+      .listed_o          (listed_q),
+      .behind_o          (behind_q),
+      .ahead_o           (ahead_q),
+      .has_next_o        (has_next_q),
+      .next_o            (next_q)
   );
 
   default clocking @(posedge clk_i);
@@ -113,11 +141,47 @@ module chx_snoop_engine_inv_chk
   c_response_with_data :
   cover property (rsp_fire && data_owed_q[rsp_idx]);
 
-  // An entry frees exactly when its response and data have left
+  // An entry frees exactly when its response and data have left and its deferred action is done
   a_entry_frees_when_done :
   assert property (entry_valid_q == live_q);
   c_two_free_at_once :
   cover property ($countones(retire) == 2);
+  c_free_after_action :
+  cover property (|(retire & deferred_q));
+
+  // A linked snoop keeps its entry until performed, and a list is performed in arrival order
+  a_listed_kept :
+  assert property ((listed_q & ~live_q) == '0 && !(accept && listed_q[free_idx]));
+  c_two_listed :
+  cover property ($countones(listed_q) >= 2);
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_order
+    a_list_order :
+    assert property (performed_now[entry] && behind_q[entry] |-> performed_now[ahead_q[entry]]);
+  end
+  c_list_second_performed :
+  cover property (|(performed_now & has_next_q));
+
+  // The successor handed back is the snoop linked behind the one named
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_next
+    logic     successor_known;
+    snp_idx_t successor_idx;
+    uqid_t    successor_uqid;
+
+    assign successor_idx = next_q[trk_snp_next_idx_i[bank]];
+    assign successor_uqid = uqid_q[successor_idx];
+    assign successor_known = int'(trk_snp_next_idx_i[bank]) < ENTRIES &&
+        has_next_q[trk_snp_next_idx_i[bank]] && live_q[successor_idx];
+
+    a_next_is_successor :
+    assert property (successor_known |=> snp_trk_next_o[bank].idx == $past(
+        successor_idx
+    ) && snp_trk_next_o[bank].uqid == $past(
+        successor_uqid
+    ));
+  end
+  c_next_read :
+  cover property (|(trk_snp_done_valid_i) && |(has_next_q & listed_q));
 
   // One credit for each freed entry, returned while any is owed
   a_credit_per_entry :
@@ -156,5 +220,13 @@ bind chx_snoop_engine chx_snoop_engine_inv_chk #(
     .hif_snp_rsp_ready_i      (hif_snp_rsp_ready_i),
     .hif_snp_data_sent_valid_i(hif_snp_data_sent_valid_i),
     .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx_i),
+    .trk_snp_link_valid_i     (trk_snp_link_valid_i),
+    .trk_snp_link_i           (trk_snp_link_i),
+    .trk_snp_next_idx_i       (trk_snp_next_idx_i),
+    .snp_trk_next_o           (snp_trk_next_o),
+    .trk_snp_done_valid_i     (trk_snp_done_valid_i),
+    .trk_snp_done_idx_i       (trk_snp_done_idx_i),
+    .trk_snp_fill_valid_i     (trk_snp_fill_valid_i),
+    .trk_snp_fill_idx_i       (trk_snp_fill_idx_i),
     .entry_valid_q            (entry_valid_q)
 );
