@@ -10,10 +10,28 @@ set outside_share 0.30
 set input_delay_min 50
 set output_delay_min -20
 
+# Expected clock tree delay to the registers beside a unit's ports
+set port_clock_latency 200
+
 # Clock
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
+
+# The layout flow is the only one that sets PLATFORM. There the clock tree is
+# built, so the registers on the far side of each port are given the same tree
+# delay on a virtual clock. Without it every port path would see an ideal clock
+# against a propagated one, and hold repair would pad the 512-bit buses by the
+# whole insertion delay.
+set layout [info exists ::env(PLATFORM)]
+set port_clock core_clock
+if {$layout} {
+  create_clock -name port_clock -period $clock_period
+  set_clock_latency -source $port_clock_latency [get_clocks port_clock]
+  set_clock_uncertainty -setup 50 [get_clocks port_clock]
+  set_clock_uncertainty -hold 20 [get_clocks port_clock]
+  set port_clock port_clock
+}
 
 # Data ports, excluding the clock and the reset
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports $reset_port]]
@@ -24,19 +42,25 @@ set data_outputs [all_outputs]
 # The minimum delays assume a register right at the port on the far side, with a
 # clock-to-output time of 50 ps before an input and a hold time of 20 ps after an output.
 set port_delay_max [expr {$outside_share * $clock_period}]
-set_input_delay -max $port_delay_max -clock core_clock $data_inputs
-set_input_delay -min $input_delay_min -clock core_clock $data_inputs
-set_output_delay -max $port_delay_max -clock core_clock $data_outputs
-set_output_delay -min $output_delay_min -clock core_clock $data_outputs
+set_input_delay -max $port_delay_max -clock $port_clock $data_inputs
+set_input_delay -min $input_delay_min -clock $port_clock $data_inputs
+set_output_delay -max $port_delay_max -clock $port_clock $data_outputs
+set_output_delay -min $output_delay_min -clock $port_clock $data_outputs
 
 # Drive and load at the ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 $data_outputs
 
 # Reset
-# The reset input and the synchronized reset reach only asynchronous clear pins, and
-# their nets are not buffered until placement. Recovery and removal are therefore not
-# timed here, so the reported slack covers data pins alone. They are timed once the
-# layout has built the reset tree.
-set_false_path -from [get_ports $reset_port]
-set_false_path -to [all_registers -async_pins]
+# Before placement the reset nets are unbuffered, so synthesis leaves the reset
+# input and the asynchronous clear pins untimed and its slack covers data pins
+# alone. The layout flow builds the reset tree, so there the reset input gets
+# the port delays and recovery and removal are timed.
+if {$layout} {
+  set_input_delay -max $port_delay_max -clock $port_clock [get_ports $reset_port]
+  set_input_delay -min $input_delay_min -clock $port_clock [get_ports $reset_port]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $reset_port]
+} else {
+  set_false_path -from [get_ports $reset_port]
+  set_false_path -to [all_registers -async_pins]
+}

@@ -1,0 +1,39 @@
+# Chamonix-DCOH layout settings
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+# Design
+export PLATFORM = asap7
+export DESIGN_NAME ?= chx_dcoh
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(SYN_DIR)/chx_dcoh.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros of the platform
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The fake macros have no layout, so their GDS cells stay empty
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Raise the spread where the macros leave little room for the cells
+ifneq ($(filter chx_data_array chx_host_if chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 35
+endif
+
+# Report every corner and count unrouted nets at the end
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
