@@ -3,7 +3,7 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --top TOP --filelist FILE.f --sdc FILE.sdc --out DIR [--threads N]" >&2
+  echo "usage: $0 --top TOP --filelist FILE.f --sdc FILE.sdc --out DIR [--threads N] [--stages DIR]" >&2
   echo "       SYNTH_LIBS and SYNTH_DONT_USE name the Liberty files and the barred cells" >&2
   exit 2
 }
@@ -13,6 +13,7 @@ filelist=""
 constraints=""
 out=""
 threads=1
+stages=""
 while [[ $# -gt 0 ]]; do
   case $1 in
     --top) top=$2; shift 2 ;;
@@ -20,6 +21,7 @@ while [[ $# -gt 0 ]]; do
     --sdc) constraints=$2; shift 2 ;;
     --out) out=$2; shift 2 ;;
     --threads) threads=$2; shift 2 ;;
+    --stages) stages=$2; shift 2 ;;
     *) usage ;;
   esac
 done
@@ -58,7 +60,7 @@ echo "synth: $top from $filelist with $constraints, $threads threads, log in $lo
 start=$SECONDS
 set +e
 gatesyn --run-record "$record" "$script_dir/synth.tcl" "$top" "$filelist" "$constraints" \
-  "$out" "$threads" 2>&1 | tee "$log" |
+  "$out" "$threads" "$stages" 2>&1 | tee "$log" |
   grep --line-buffered -E '^(ERROR|Warning|Note: \[(FLOW|BASE-010))'
 status=${PIPESTATUS[0]}
 set -e

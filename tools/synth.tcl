@@ -1,8 +1,8 @@
 # Synthesis and timing in gatesyn
-# Words: top, file list, constraints, output folder, threads.
+# Words: top, file list, constraints, output folder, threads, stages folder or "".
 # Liberty files and barred cells come from SYNTH_LIBS and SYNTH_DONT_USE.
 
-lassign $argv top filelist constraints out threads
+lassign $argv top filelist constraints out threads stages
 
 # Expand a file list and the lists it includes
 proc list_files {path} {
@@ -32,7 +32,13 @@ set_design_rules -same_polarity
 
 read_rtl -top $top -ignore_assertions {*}[list_files $filelist]
 read_sdc $constraints
-synthesize
+# Keep the inner stages when asked, to guide the equivalence checker
+if {$stages ne ""} {
+  file delete -force $stages
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # Write the netlist and the reports
 write_netlist $out/$top.v

@@ -1,0 +1,58 @@
+# Layout on laypnr under OpenROAD-flow-scripts, equivalence on eqcheck
+PNR_UNITS ?= chx_data_array chx_host_if chx_ctrl chx_snoop_engine chx_evict_engine \
+  chx_axi_port chx_tag_pipe chx_tracker
+PNR_UNIT ?= chx_data_array
+PNR_CONFIG := syn/config.mk
+PNR_CHECK := syn/check_layout.py
+PNR_CORES ?= 4
+PNR_TARGET ?= finish
+PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
+PNR_EXE ?= /usr/local/bin/laypnr
+EQ_BUDGET ?= 1800
+
+# One unit: synthesis with stages, the flow, the report check, then the proof
+define pnr_unit
+set -euo pipefail
+unit=$(PNR_UNIT)
+dir=$(abspath $(PNR_DIR))
+results=$$dir/results/asap7/$$unit/base
+mkdir -p "$$dir" "$$results"
+echo "pnr: $$unit, synthesis with stages"
+SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+  $(SYNTH_SCRIPT) --top $$unit --filelist $(DESIGN_F) --sdc $(SYNTH_SDC) --out "$$dir/synth" \
+  --threads $(PNR_CORES) --stages "$$dir/synth/stages" >"$$dir/synth.log" 2>&1 ||
+  { tail -n 20 "$$dir/synth.log"; exit 1; }
+sed -n 's/^cells /  cells /p' "$$dir/synth/summary.txt"
+
+# Start the flow afresh, because make -o below hides changed inputs from it
+rm -rf "$$dir/results" "$$dir/logs" "$$dir/reports" "$$dir/objects" "$$dir/eq"
+mkdir -p "$$results"
+cp "$$dir/synth/$$unit.v" "$$results/1_2_yosys.v"
+cp $(SYNTH_SDC) "$$results/1_2_yosys.sdc"
+
+echo "pnr: $$unit, layout to $(PNR_TARGET) on $(PNR_CORES) cores, log in $$dir/flow.log"
+start=$$SECONDS
+if ! make -C "$$dir" -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+    DESIGN_NAME=$$unit WORK_HOME="$$dir" OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+    SYNTH_NETLIST_FILES="$$results/1_2_yosys.v" \
+    -o "$$results/1_2_yosys.v" -o "$$results/1_2_yosys.sdc" $(PNR_TARGET) >"$$dir/flow.log" 2>&1; then
+  echo "pnr: FAIL $$unit, the flow stopped after $$((SECONDS - start)) s"
+  grep -E '^\[ERROR|^Error|Error:' "$$dir/flow.log" | tail -n 5 || tail -n 10 "$$dir/flow.log"
+  exit 1
+fi
+echo "pnr: $$unit, flow done in $$((SECONDS - start)) s"
+
+# Prove the routed netlist against the RTL
+status=0
+EQ_CELL_LIBS='$(SYNTH_CELL_LIBS)' EQ_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' tools/eqcheck.sh \
+  --top $$unit --filelist $(DESIGN_F) --netlist "$$results/6_final.v" \
+  --stages "$$dir/synth/stages" --out "$$dir/eq" --budget $(EQ_BUDGET) || status=1
+
+# Check the reports
+$(PNR_CHECK) --unit $$unit --flow "$$dir" --equivalence "$$dir/eq/result.txt" \
+  --summary "$$dir/summary.json" || status=1
+exit $$status
+endef
+export pnr_unit
+
+pnr_unit_run = bash -c "$$pnr_unit"
