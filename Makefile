@@ -27,9 +27,11 @@ export TMPDIR := /tmp
 include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gatesim.mk
 
 .PHONY: help ci lint lint-design lint-checkers lint-common test elab elab-common coverage \
-  formal mutants model synth pnr clean
+  formal mutants model synth pnr pnr-unit gatesim clean
 
 help:
 	@echo "make ci          lint, test, elab and mutants, as CI runs them"
@@ -381,9 +383,23 @@ model:
 	@if [[ ! -x model/run.sh ]]; then echo "error: model/run.sh is missing" >&2; exit 1; fi
 	model/run.sh
 
-pnr:
-	@echo "error: the layout is not available yet: syn/ holds no flow configuration" >&2
-	@exit 1
+# Layout of every unit, then the netlist checks of the whole design
+pnr: | require-design
+	@failed=""; \
+	  for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	  done; \
+	  $(MAKE) --no-print-directory gatesim || failed="$$failed gatesim"; \
+	  if [[ -n $$failed ]]; then echo "pnr: FAIL$$failed" >&2; exit 1; fi; \
+	  echo "pnr: PASS $(PNR_UNITS) gatesim"
+
+# Layout of one unit (PNR_UNIT=name)
+pnr-unit: | require-design
+	@$(pnr_unit_run)
+
+# Top-level test and reset from unknown state on the synthesized netlist
+gatesim: | require-design
+	@bash -c "$$gatesim_run"
 
 clean:
 	rm -rf $(BUILD)
