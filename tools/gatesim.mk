@@ -38,7 +38,7 @@ grep -v -e '^-f rtl/' dv/tb/tb.f >$(GATESIM_DIR)/bench.f
 read -r name filelist top seed words < <(grep -E '^$(GATESIM_TEST)[[:space:]]' $(TEST_LIST))
 status=0
 bash -c "$$gatesim_one" gatesim $(GATESIM_TEST) rtl/chx_pkg.sv $(GATESIM_CELLS) "$$netlist" \
-  -f $(MACROS_F) -f $(GATESIM_DIR)/bench.f --top "$$top" --seed "$$seed" $$words || status=1
+  -f $(GATESIM_DIR)/bench.f --top "$$top" --seed "$$seed" $$words || status=1
 bash -c "$$gatesim_one" gatesim reset_x rtl/chx_pkg.sv $(GATESIM_CELLS) "$$netlist" \
   -f $(MACROS_F) dv/tb/tb_reset_x.sv --top tb_reset_x --seed 1 || status=1
 exit $$status
