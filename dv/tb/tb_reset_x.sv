@@ -11,6 +11,8 @@ module tb_reset_x;
   logic clk;
   logic rst_n;
   int cycle;
+  int errors;
+  string names;
 
   logic axi_aw_ready;
   logic axi_w_ready;
@@ -101,8 +103,7 @@ module tb_reset_x;
 
   // Drive the reset, then check the controls on every falling edge
   initial begin
-    int errors = 0;
-    string names;
+    errors = 0;
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
     $display("reset_x: reset asserted for %0d cycles", ResetCycles);
