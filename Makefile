@@ -42,7 +42,10 @@ help:
 	@echo "make formal      SymbiYosys proofs of formal/*.sby"
 	@echo "make lint-common, make elab-common   the same checks on rtl/common alone"
 	@echo "make synth       synthesis and timing at the slow corner (SYNTH_TOP=unit for one unit)"
-	@echo "make model, mutants, pnr"
+	@echo "make pnr         layout of every unit, equivalence, and gatesim (PNR_UNITS=list)"
+	@echo "make pnr-unit    layout and equivalence of one unit (PNR_UNIT=name)"
+	@echo "make gatesim     smoke test and reset from unknown state on the synthesized netlist"
+	@echo "make model, mutants"
 
 ci: lint test elab mutants
 
