@@ -30,9 +30,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Raise the spread where the macros leave little room for the cells
-ifneq ($(filter chx_data_array chx_host_if chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
+# Spread the units whose macros leave little room for the cells
+ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
+endif
+
+# The host interface has 4,280 port bits on a small core, so its edge sets its size
+ifeq ($(DESIGN_NAME),chx_host_if)
+export CORE_UTILIZATION = 25
 endif
 
 # Report every corner and count unrouted nets at the end
