@@ -34,8 +34,9 @@ set -euo pipefail
 mkdir -p $(GATESIM_DIR)
 $(synth_run)
 netlist=$(SYNTH_OUT)/$(TOP).v
-grep -v -e '^-f rtl/' dv/tb/tb.f >$(GATESIM_DIR)/bench.f
-read -r name filelist top seed words < <(grep -E '^$(GATESIM_TEST)[[:space:]]' $(TEST_LIST))
+read -r name filelist top seed words < <(grep -E '^$(GATESIM_TEST)[[:space:]]' $(TEST_LIST)) ||
+  { echo "gatesim: $(TEST_LIST) has no line $(GATESIM_TEST)" >&2; exit 1; }
+grep -v -e '^-f rtl/' "$$filelist" >$(GATESIM_DIR)/bench.f
 status=0
 bash -c "$$gatesim_one" gatesim $(GATESIM_TEST) rtl/chx_pkg.sv $(GATESIM_CELLS) "$$netlist" \
   -f $(GATESIM_DIR)/bench.f --top "$$top" --seed "$$seed" $$words || status=1
