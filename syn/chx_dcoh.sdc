@@ -10,8 +10,11 @@ set outside_share 0.30
 set input_delay_min 50
 set output_delay_min -20
 
-# Expected clock tree delay to the registers beside a unit's ports
-set port_clock_latency 200
+# Clock tree delay to the registers beside a unit's ports. The unit trees were
+# seen to take about 100 ps at BC and 180 to 330 ps at WC. One value must serve
+# both corners, so it lies between them: higher makes output hold at BC
+# unreachable, lower does the same for input hold at WC.
+set port_clock_latency 150
 
 # Clock
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
