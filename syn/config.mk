@@ -30,9 +30,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Repair hold with room to spare, because detailed routing moves the fast
-# corner's short paths by a few ps after the last repair
-export HOLD_SLACK_MARGIN = 20
+# Repair hold with room to spare, because detailed routing was seen to take
+# 20 to 45 ps off the fast corner's register-to-port paths after the last repair
+export HOLD_SLACK_MARGIN = 40
 
 # Spread the units whose macros leave little room for the cells
 ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
