@@ -16,6 +16,10 @@ set output_delay_min -20
 # unreachable, lower does the same for input hold at WC.
 set port_clock_latency 150
 
+# Raise it where a unit's own tree is deeper. The accelerator port's tree takes
+# 210 to 460 ps at WC, and its input hold cannot be repaired at 150 ps.
+set unit_port_clock_latency {chx_axi_port 200}
+
 # Clock
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
@@ -29,6 +33,9 @@ set_clock_uncertainty -hold 20 [get_clocks core_clock]
 set layout [info exists ::env(PLATFORM)]
 set port_clock core_clock
 if {$layout} {
+  if {[dict exists $unit_port_clock_latency $::env(DESIGN_NAME)]} {
+    set port_clock_latency [dict get $unit_port_clock_latency $::env(DESIGN_NAME)]
+  }
   create_clock -name port_clock -period $clock_period
   set_clock_latency -source $port_clock_latency [get_clocks port_clock]
   set_clock_uncertainty -setup 50 [get_clocks port_clock]
