@@ -298,11 +298,13 @@ module chx_ctrl_regs
   assign empty_range.base = '1;
   assign empty_range.limit = '0;
 
-  // A default-mode change can affect any line, so it drains everything
+  // A default-mode change can affect any line, so it drains everything. The ranges are picked
+  // by the command bit alone, without the access decode, because the sequencer takes them only
+  // with an accepted command.
   always_comb begin
     start_range_o[0] = full_range;
     start_range_o[1] = full_range;
-    if (command_mode && !cmd_target_q[TargetDefaultBit]) begin
+    if (write_data[CmdModeBit] && !cmd_target_q[TargetDefaultBit]) begin
       start_range_o[0] = empty_range;
       start_range_o[1] = empty_range;
       if (regions_q[cmd_target_q[REGION_IDX_W-1:0]].valid) begin
