@@ -44,13 +44,11 @@ module chx_axi_rdb
   logic [RDB_ENTRIES-1:0] pending_q;
   logic [RDB_ENTRIES-1:0] pending_d;
   logic [RDB_ENTRIES-1:0] old_q;
+  logic [RDB_ENTRIES-1:0] old_mask;
   axi_id_t id_q[RDB_ENTRIES];
   logic [RDB_ENTRIES-1:0] last_q;
   logic [RDB_ENTRIES-1:0] bank_q;
   rdb_index_t alloc_index;
-  logic free_found;
-  rdb_index_t free_index;
-  logic [RDB_ENTRIES-1:0] unused_free_onehot;
 
   // Ordering and selection
   logic [RDB_ENTRIES-1:0] head;
@@ -77,19 +75,6 @@ module chx_axi_rdb
   logic [OutputCountWidth-1:0] output_count;
 
   assign alloc_index = alloc_slot_i;
-
-  // Offer the lowest free slot of the pool to both banks
-  chx_find_first #(
-      .N(RDB_ENTRIES)
-  ) u_free_first (
-      .in_i    (free_q),
-      .found_o (free_found),
-      .index_o (free_index),
-      .onehot_o(unused_free_onehot)
-  );
-
-  assign free_valid_o = {BANKS{free_found}};
-  assign free_slot_o = {BANKS{free_index}};
 
   // Pick one head whose data is here, round robin from above the last winner
   assign eligible = present_q & head;
@@ -183,6 +168,21 @@ module chx_axi_rdb
       .head_o        (head)
   );
 
+  // Free slot offer
+  logic offer_valid_q;
+  rdb_index_t offer_index_q;
+  logic [RDB_ENTRIES-1:0] offer_onehot_q;
+  logic [RDB_ENTRIES-1:0] free_after_alloc;
+  logic keep_found;
+  rdb_index_t keep_index;
+  logic [RDB_ENTRIES-1:0] keep_onehot;
+  logic next_found;
+  rdb_index_t next_index;
+  logic [RDB_ENTRIES-1:0] next_onehot;
+
+  // Keep only the reads of before the drain; the mask is ready before the allocation arrives
+  assign old_mask = drain_active_i ? old_q : '1;
+
   // Slot flags: allocate at issue, fill from the banks, free in the cycle after the select.
   // The order list hides the selected slot from the heads meanwhile.
   always_comb begin
@@ -221,9 +221,51 @@ module chx_axi_rdb
       present_q <= present_d;
       error_q <= error_d;
       pending_q <= pending_d;
-      old_q <= drain_active_i ? (old_q & pending_d) : pending_d;
+      old_q <= pending_d & old_mask;
     end
   end
+
+  // Offer a registered free slot of the pool to both banks. The successors with and without an
+  // allocation are both found from the flops, so the late allocation only picks between them.
+  // A slot freed now is offered a cycle later.
+  assign free_after_alloc = free_q & ~offer_onehot_q;
+
+  chx_axi_first_free #(
+      .N(RDB_ENTRIES)
+  ) u_keep_first (
+      .in_i    (free_q),
+      .found_o (keep_found),
+      .index_o (keep_index),
+      .onehot_o(keep_onehot)
+  );
+
+  chx_axi_first_free #(
+      .N(RDB_ENTRIES)
+  ) u_next_first (
+      .in_i    (free_after_alloc),
+      .found_o (next_found),
+      .index_o (next_index),
+      .onehot_o(next_onehot)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q  <= 1'b0;
+      offer_index_q  <= '0;
+      offer_onehot_q <= '0;
+    end else if (alloc_valid_i) begin
+      offer_valid_q  <= next_found;
+      offer_index_q  <= next_index;
+      offer_onehot_q <= next_onehot;
+    end else begin
+      offer_valid_q  <= keep_found;
+      offer_index_q  <= keep_index;
+      offer_onehot_q <= keep_onehot;
+    end
+  end
+
+  assign free_valid_o = {BANKS{offer_valid_q}};
+  assign free_slot_o = {BANKS{offer_index_q}};
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
@@ -298,6 +340,6 @@ module chx_axi_rdb
   assign idle_o = (old_q == '0);
 
   logic unused_rdb;
-  assign unused_rdb = ^{output_push_ready, unused_free_onehot};
+  assign unused_rdb = ^{output_push_ready};
 
 endmodule

@@ -82,14 +82,14 @@ module chx_axi_wdb
   entry_t slot_entry_q[WDB_ENTRIES];
   logic free_found;
   wdb_slot_t free_slot;
-  logic [WDB_ENTRIES-1:0] free_offer_onehot;
+  logic [WDB_ENTRIES-1:0] free_onehot;
   logic [WDB_ENTRIES-1:0] free_after_store;
   logic keep_found;
   wdb_slot_t keep_slot;
-  logic [WDB_ENTRIES-1:0] unused_keep_onehot;
+  logic [WDB_ENTRIES-1:0] keep_onehot;
   logic next_found;
   wdb_slot_t next_slot;
-  logic [WDB_ENTRIES-1:0] unused_next_onehot;
+  logic [WDB_ENTRIES-1:0] next_onehot;
   slot_ref_t slot_in;
   slot_ref_t slot_head;
   logic slot_push_ready;
@@ -147,37 +147,39 @@ module chx_axi_wdb
 
   // Offer a registered free slot to the next stored beat. Both successors are found from the
   // flops, so a store only picks between them; a slot freed now is offered a cycle later.
-  for (genvar slot = 0; slot < WDB_ENTRIES; slot++) begin : gen_offer
-    assign free_offer_onehot[slot] = free_found && (free_slot == wdb_slot_t'(slot));
-  end
+  assign free_after_store = free_q & ~free_onehot;
 
-  assign free_after_store = free_q & ~free_offer_onehot;
-
-  chx_find_first #(
+  chx_axi_first_free #(
       .N(WDB_ENTRIES)
   ) u_keep_first (
       .in_i    (free_q),
       .found_o (keep_found),
       .index_o (keep_slot),
-      .onehot_o(unused_keep_onehot)
+      .onehot_o(keep_onehot)
   );
 
-  chx_find_first #(
+  chx_axi_first_free #(
       .N(WDB_ENTRIES)
   ) u_next_first (
       .in_i    (free_after_store),
       .found_o (next_found),
       .index_o (next_slot),
-      .onehot_o(unused_next_onehot)
+      .onehot_o(next_onehot)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_found <= 1'b0;
-      free_slot  <= '0;
+      free_found  <= 1'b0;
+      free_slot   <= '0;
+      free_onehot <= '0;
+    end else if (w_store) begin
+      free_found  <= next_found;
+      free_slot   <= next_slot;
+      free_onehot <= next_onehot;
     end else begin
-      free_found <= w_store ? next_found : keep_found;
-      free_slot  <= w_store ? next_slot : keep_slot;
+      free_found  <= keep_found;
+      free_slot   <= keep_slot;
+      free_onehot <= keep_onehot;
     end
   end
 
@@ -309,8 +311,6 @@ module chx_axi_wdb
           unused_burst_count,
           slot_push_ready,
           unused_slot_count,
-          unused_keep_onehot,
-          unused_next_onehot,
           axi_w_i.last,
           pull_done_slot_i
       };

@@ -7,6 +7,7 @@ rtl/chx_axi_pull.sv
 rtl/chx_axi_rdb.sv
 rtl/chx_axi_region.sv
 rtl/chx_axi_split.sv
+rtl/chx_axi_first_free.sv
 rtl/chx_axi_wdb.sv
 rtl/chx_ctrl.sv
 rtl/chx_ctrl_drain.sv

@@ -22,7 +22,10 @@ module chx_axi_rdb_chk
     input logic                         load_valid_q,
     input logic                         output_push_ready,
     input logic                         drain_active_i,
-    input logic       [      BANKS-1:0] free_valid_o
+    input logic       [      BANKS-1:0] free_valid_o,
+    input logic                         offer_valid_q,
+    input logic       [ IndexWidth-1:0] offer_index_q,
+    input logic       [RDB_ENTRIES-1:0] offer_onehot_q
 );
 
   default clocking @(posedge clk_i);
@@ -35,6 +38,13 @@ module chx_axi_rdb_chk
   assert property (alloc_valid_i |-> free_q[alloc_index]);
   c_bank_over_half :
   cover property ($countones(pending_q & ~bank_q) > RDB_ENTRIES / 2);
+
+  // The registered offer is a free slot, and its one-hot form agrees
+  a_offer_free :
+  assert property (offer_valid_q |-> free_q[offer_index_q] &&
+                   (offer_onehot_q == (RDB_ENTRIES'(1) << offer_index_q)));
+  c_offer_after_alloc :
+  cover property (alloc_valid_i ##1 offer_valid_q);
 
   // A bank fills only a slot that waits for it
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
@@ -93,5 +103,8 @@ bind chx_axi_rdb chx_axi_rdb_chk u_chx_axi_rdb_chk (
     .load_valid_q        (load_valid_q),
     .output_push_ready   (output_push_ready),
     .drain_active_i      (drain_active_i),
-    .free_valid_o        (free_valid_o)
+    .free_valid_o        (free_valid_o),
+    .offer_valid_q       (offer_valid_q),
+    .offer_index_q       (offer_index_q),
+    .offer_onehot_q      (offer_onehot_q)
 );

@@ -6,6 +6,7 @@ rtl/chx_axi_order_list.sv
 rtl/chx_axi_region.sv
 rtl/chx_axi_split.sv
 rtl/chx_axi_rdb.sv
+rtl/chx_axi_first_free.sv
 rtl/chx_axi_wdb.sv
 rtl/chx_axi_pull.sv
 rtl/chx_axi_bresp.sv
