@@ -172,9 +172,30 @@ it was issued to. Both halves are read at the selected slot whenever any
 line is present, and the recorded bank picks the line in the next cycle, so
 neither the bank lookup nor the select result drives the read enables.
 
+The free slot offered to the read split is held in a register. Each cycle
+the buffer finds the lowest free slot twice, once with the offered slot
+taken out, and the issue only chooses which result is loaded. A slot freed
+by R is therefore offered one cycle later than it is freed, which costs
+nothing while the pool has other free slots.
+
 A slot is eligible for R when its line is present and it heads its ID's
 list. One eligible slot a cycle is selected, round robin from above the
 last winner, and its slot is freed in the cycle after the select.
+
+Write data buffer and B ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write data buffer offers its free slot to the next stored W beat from a
+register in the same way, so the 64-slot search and the W handshake are in
+separate cycles. The searches are done in two levels, of groups of eight and
+within a group.
+
+An AW takes its entry of the AW table in the cycle it is accepted, and joins
+its ID's list one cycle later. This delay never holds a B back, because the
+last W beat of a burst arrives at the earliest one cycle after its AW. B is
+selected round robin among the complete list heads, from above the last
+winner, and the priority mask is decoded from the winner register so that
+no search follows the select.
 
 Tag and state pipeline
 ----------------------
