@@ -10,19 +10,32 @@ package chx_tb_pkg;
   int error_count;
   int error_limit = 50;
 
-  // Stop the run once the error limit is reached, since later errors are mostly echoes
-  function automatic void tb_error(input string message);
-    error_count++;
-    if (error_count <= error_limit) $error("%0d: %s", cycle, message);
-    if (error_count == error_limit) begin
-      $display("%0d errors, stopping", error_count);
+  // Print out of line. Verilator copies an inlined body into every call site, and the tests
+  // call these hundreds of times, which made the testbench take far longer to compile.
+  function automatic void print_error(input int count, input int limit, input longint now,
+                                      input string message);
+    /*verilator no_inline_task*/
+    if (count <= limit) $error("%0d: %s", now, message);
+    if (count == limit) begin
+      $display("%0d errors, stopping", count);
       $display("TEST FAILED");
       $finish;
     end
   endfunction
 
+  function automatic void print_info(input longint now, input string message);
+    /*verilator no_inline_task*/
+    $display("[%0d] %s", now, message);
+  endfunction
+
+  // Stop the run once the error limit is reached, since later errors are mostly echoes
+  function automatic void tb_error(input string message);
+    error_count++;
+    print_error(error_count, error_limit, cycle, message);
+  endfunction
+
   function automatic void tb_info(input string message);
-    $display("[%0d] %s", cycle, message);
+    print_info(cycle, message);
   endfunction
 
   // One AXI burst as issued by the master
@@ -45,11 +58,14 @@ package chx_tb_pkg;
     logic [AXI_DATA_W-1:0] rdata[$];
     logic [1:0] resp[$];
 
-    function new(bit is_write, axi_id_t id, addr_t addr, int unsigned len, int unsigned size,
-                 logic [1:0] burst);
+    // Take the ID and address wide and narrow them here. Verilator 5.052 passes a cast such as
+    // axi_id_t'($urandom) to a class method without dropping the upper bits, so a narrow
+    // argument would keep an ID above 63 that never matches the ID seen on the port.
+    function new(bit is_write, longint unsigned id, longint unsigned addr, int unsigned len,
+                 int unsigned size, logic [1:0] burst);
       this.is_write = is_write;
-      this.id = id;
-      this.addr = addr;
+      this.id = axi_id_t'(id);
+      this.addr = addr_t'(addr);
       this.len = len;
       this.size = size;
       this.burst = burst;
