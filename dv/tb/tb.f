@@ -7,4 +7,5 @@ dv/tb/chx_model_dpi_pkg.sv
 dv/tb/chx_tb_host.sv
 dv/tb/chx_tb_axi.sv
 dv/tb/chx_tb_apb.sv
+dv/tb/chx_tb_cov.sv
 dv/tb/tb.sv

@@ -152,6 +152,34 @@ module tb;
       .apb_rsp_i(apb_rsp)
   );
 
+  chx_tb_cov cov (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .link_ready_i    (link_ready),
+      .axi_aw_valid_i  (axi_aw_valid),
+      .axi_aw_ready_i  (axi_aw_ready),
+      .axi_aw_i        (axi_aw),
+      .axi_w_valid_i   (axi_w_valid),
+      .axi_w_ready_i   (axi_w_ready),
+      .axi_w_i         (axi_w),
+      .axi_b_valid_i   (axi_b_valid),
+      .axi_b_ready_i   (axi_b_ready),
+      .axi_b_i         (axi_b),
+      .axi_ar_valid_i  (axi_ar_valid),
+      .axi_ar_ready_i  (axi_ar_ready),
+      .axi_ar_i        (axi_ar),
+      .h2d_req_valid_i (h2d_req_valid),
+      .h2d_req_i       (h2d_req),
+      .h2d_rsp_valid_i (h2d_rsp_valid),
+      .h2d_rsp_i       (h2d_rsp),
+      .h2d_data_valid_i(h2d_data_valid),
+      .h2d_data_i      (h2d_data),
+      .d2h_req_valid_i (d2h_req_valid),
+      .d2h_req_i       (d2h_req),
+      .apb_req_i       (apb_req),
+      .apb_rsp_i       (apb_rsp)
+  );
+
   // Model errors become testbench errors
   int model_errors_seen;
   always @(negedge clk) begin
