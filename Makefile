@@ -31,7 +31,7 @@ include tools/synth.mk
   formal mutants model synth pnr clean
 
 help:
-	@echo "make ci          lint, test, elab and mutants, as CI runs them"
+	@echo "make ci          lint, test, elab, mutants, coverage and formal, as CI runs them"
 	@echo "make lint        Verilator and slang on the design and on the design with checkers"
 	@echo "make test        every test in $(TEST_LIST) (TESTS=regex selects by name)"
 	@echo "make elab        synthesis front end on the whole design"
@@ -41,7 +41,7 @@ help:
 	@echo "make synth       synthesis and timing at the slow corner (SYNTH_TOP=unit for one unit)"
 	@echo "make model, mutants, pnr"
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage formal
 
 # Lint
 verilator_lint = $(VERILATOR) --lint-only -Wall --assert $(LINT_WAIVERS)
