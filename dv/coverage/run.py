@@ -6,6 +6,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -16,10 +17,10 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
     "--timescale", "1ns/1ps",
-    # Compile without optimization: the top-level test code is one coroutine of several
-    # megabytes, which the compiler takes far longer to optimize than the runs gain
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
+# Compile without optimization: the top-level test code is one coroutine of several megabytes,
+# which the compiler takes far longer to optimize than the runs gain
+OPTIMIZATION = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 CONFIG = "dv/coverage/verilator.vlt"
 CHECKER_FILE = re.compile(r"(^|/)rtl/(common/)?chk/")
 print_lock = threading.Lock()
@@ -78,17 +79,19 @@ def read_table(path, fields):
 class Build:
     def __init__(self, test, out, tool_version, jobs):
         self.filelist, self.top, self.options = test["filelist"], test["top"], test["options"]
-        key = "\n".join([tool_version, *VERILATOR_FLAGS, CONFIG, self.filelist, self.top,
-                         *self.options])
+        key = "\n".join([tool_version, *VERILATOR_FLAGS, "-MAKEFLAGS", OPTIMIZATION, CONFIG,
+                         self.filelist, self.top, *self.options])
         self.directory = out / "builds" / f"{self.top}-{digest(key)[:12]}"
         self.key, self.jobs, self.runs, self.ok = key, jobs, [], False
 
     # Hash every file the last build read, so a reused build is never stale
-    def inputs_digest(self):
+    def inputs_digest(self, since=None):
         listing = self.directory / "obj" / f"V{self.top}__verFiles.dat"
         paths = re.findall(r'^S .* "([^"]+)"$', listing.read_text(), re.MULTILINE)
         paths += [option for option in self.options if option.endswith(".c")]
         if not paths or not all(Path(path).is_file() for path in paths):
+            return None
+        if since is not None and any(Path(path).stat().st_mtime >= since for path in paths):
             return None
         return digest(self.key + "".join(f"{file_digest(path)} {path}\n" for path in paths))
 
@@ -108,16 +111,18 @@ class Build:
             return
         (self.directory / "inputs.sha256").unlink(missing_ok=True)
         self.directory.mkdir(parents=True, exist_ok=True)
-        command = ["verilator", *VERILATOR_FLAGS, CONFIG, "-f", self.filelist, "--top-module",
-                   self.top, *self.options, "-j", str(self.jobs), "--Mdir",
-                   str(self.directory / "obj"), "-o", "sim"]
+        makeflags = OPTIMIZATION + (" OBJCACHE=ccache" if shutil.which("ccache") else "")
+        command = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", makeflags, CONFIG, "-f",
+                   self.filelist, "--top-module", self.top, *self.options, "-j", str(self.jobs),
+                   "--Mdir", str(self.directory / "obj"), "-o", "sim"]
         with open(self.directory / "build.log", "w") as log:
             log.write(" ".join(command) + "\n")
             log.flush()
             self.ok = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
         seconds = time.time() - start
         if self.ok:
-            (self.directory / "inputs.sha256").write_text(self.inputs_digest() or "")
+            # Leave no stamp when a file changed during the build, so the next run rebuilds
+            (self.directory / "inputs.sha256").write_text(self.inputs_digest(start) or "")
             say(f"BUILT {self.directory.name} ({seconds:.0f}s)")
         else:
             say(f"FAIL {self.directory.name} (build, {seconds:.0f}s, {self.directory}/build.log)")
@@ -264,6 +269,9 @@ def main():
     parser.add_argument("--target", type=float, default=90)
     arguments = parser.parse_args()
     out = Path(arguments.out)
+
+    # Share the Verilator runtime objects between builds through the compiler cache, if any
+    os.environ.setdefault("CCACHE_DIR", str((out / "ccache").resolve()))
     for tool in ("verilator", "verilator_coverage"):
         if subprocess.run(["which", tool], capture_output=True).returncode != 0:
             sys.exit(f"error: {tool} is not on PATH")
