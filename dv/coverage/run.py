@@ -2,9 +2,10 @@
 # Coverage under Verilator
 
 import argparse
-import concurrent.futures
 import hashlib
+import itertools
 import os
+import queue
 import re
 import shutil
 import subprocess
@@ -50,7 +51,7 @@ def read_tests(path, pattern):
         if pattern and not re.search(pattern, name):
             continue
         test = {"name": name, "known": known, "filelist": words[1], "top": words[2],
-                "seed": words[3], "options": [], "plusargs": []}
+                "seed": words[3], "options": [], "plusargs": [], "verdict": "FAIL"}
         for word in words[4:]:
             if word.startswith("-G") or word.endswith(".c"):
                 test["options"].append(word)
@@ -292,17 +293,40 @@ def main():
     order[0].jobs = arguments.jobs
     say(f"coverage: {len(tests)} tests on {len(builds)} builds, {arguments.jobs} jobs")
 
-    # Build, and start each build's runs as soon as it is done
+    # Build, and queue each build's runs as soon as it is done. Runs go ahead of the builds
+    # still waiting, so the other cores run tests while the large build compiles.
     start = time.time()
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        def build_then_run(build):
-            build.run()
-            for test in build.runs:
-                results.append(pool.submit(run_test, test, build, out, arguments.timeout))
-        for future in [pool.submit(build_then_run, build) for build in order]:
-            future.result()
-        data = [future.result() for future in list(results)]
+    work, sequence, lock = queue.PriorityQueue(), itertools.count(), threading.Lock()
+    outstanding, data = [len(order)], []
+    for build in order:
+        work.put((1, next(sequence), build))
+
+    def done(runs=()):
+        with lock:
+            outstanding[0] += len(runs) - 1
+            for run in runs:
+                work.put((0, next(sequence), run))
+            if outstanding[0] == 0:
+                for _ in range(arguments.jobs):
+                    work.put((2, next(sequence), None))
+
+    def worker():
+        while (task := work.get()[2]) is not None:
+            runs = []
+            try:
+                if isinstance(task, Build):
+                    task.run()
+                    runs = [(test, task) for test in task.runs]
+                else:
+                    data.append(run_test(*task, out, arguments.timeout))
+            finally:
+                done(runs)
+
+    workers = [threading.Thread(target=worker) for _ in range(arguments.jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
     say(f"coverage: builds and runs took {time.time() - start:.0f}s")
     errors = []
     verdicts = [test["verdict"] for test in tests]
