@@ -7,6 +7,7 @@ import itertools
 import os
 import queue
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -143,9 +144,14 @@ def run_test(test, build, out, timeout):
         with open(directory / "sim.log", "w") as log:
             log.write(" ".join(command) + "\n")
             log.flush()
+            # Limit the processor time rather than the wall time, so a loaded machine does not
+            # fail a run that would pass, and keep a wall limit for a run that stops progressing
             try:
-                status = subprocess.run(command, cwd=directory, stdout=log,
-                                        stderr=subprocess.STDOUT, timeout=timeout).returncode
+                status = subprocess.run(
+                    command, cwd=directory, stdout=log, stderr=subprocess.STDOUT,
+                    timeout=8 * timeout,
+                    preexec_fn=lambda: resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout))
+                ).returncode
             except subprocess.TimeoutExpired:
                 status = "timeout"
         text = (directory / "sim.log").read_text(errors="replace")
@@ -266,7 +272,7 @@ def main():
     parser.add_argument("--tests", default="")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=600, help="processor seconds per run")
     parser.add_argument("--target", type=float, default=90)
     arguments = parser.parse_args()
     out = Path(arguments.out)
