@@ -430,11 +430,15 @@
           tb_error("a data credit came back count_before the uncredited send");
         raw_data.cqid = CQID_W'(value);
         raw_data.data = random_line();
-        force h2d_data_valid = 1'b1;
-        force h2d_data = raw_data;
+
+        // Send it through the host driver's hook, not by forcing the port: after a
+        // release Verilator keeps the forced value until the driver's next assignment,
+        // which sent the message twice
+        host.inject_without_credit = 1'b1;
+        host.inject_data.push_back(raw_data);
+        while (host.inject_data.size() != 0) @(negedge clk);
         @(negedge clk);
-        release h2d_data_valid;
-        release h2d_data;
+        host.inject_without_credit = 1'b0;
       end
       repeat (100) @(posedge clk);
       foreach (lines[n]) `PROTO_SET("release_go", lines[n]);
