@@ -3,8 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added six more
-cases. Each row gives the failing case, its severity, the fix taken into the
-design, and the tests that cover it, with their result in ``make test``.
+cases. Each later change to the architecture was reviewed the same way, by a
+reviewer with the requirements, the architecture and the interface
+specification and no RTL, before its RTL was written. Each row gives the
+failing case, its severity, the fix taken into the design, and the tests that
+cover it, with their result in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -129,3 +132,210 @@ design, and the tests that cover it, with their result in ``make test``.
      - While eviction or uncached data waits, one D2H data slot in 16 goes
        to them in turn.
      - ``sys_snpcur_storm`` (pass, eviction and WrInv data leave; responses within 10 cycles)
+
+Changes made during design
+--------------------------
+
+The design changed the plan in five points: the read data buffer and the
+victim buffer split by bank, snoop credits returned when the engine entry
+frees with a 32-line snoop data queue a bank, two slots in 20 for non-snoop
+sources while snoops wait, and no-data deferred snoops applied right after
+the fill. The review of these points gave R10, R14 and R15, and two cases
+(R11, R12) for the registered resolve result then proposed. R13 comes from
+the same review of the deferred snoop lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R10
+     - A read misses X and is granted E. SnpData for a peer is answered
+       RspSHitSE before the data, and the fill installs X as E, so a later
+       write upgrades silently while the peer holds S.
+     - high if it fails
+     - None needed. The no-data snoop is folded into the fill's install
+       state, also when it meets the fill in the cycle the fill is picked.
+     - ``race_nodata_snoop_fill``, ``_inv``, ``_s_inv``, snoop swept from 12
+       cycles before to 20 after the data (pass)
+   * - R11
+     - With the resolve result registered, SnpInv and SnpData of one host
+       transaction resolve back to back on a line granted M with data
+       pending. The second sees the entry still granted M and owes data that
+       never exists, so its engine entry never frees.
+     - high
+     - The bank's bypass applies the whole registered result to the match:
+       created entries, joins, completions and snoop records with the state
+       they leave.
+     - ``tag_pipe_bypass_snoops``, ``race_snoop_pair_pending_m`` and three
+       variants (pass)
+   * - R12
+     - With the resolve result registered, a read of V joins dirty eviction
+       entry E in the cycle V's data leaves, and E is freed and reused, so the
+       read never replays.
+     - high
+     - An entry matched in s3, or named by a result not yet applied, is not
+       freed.
+     - ``tracker_free_hold``, ``race_join_evict_free``, ``_clean_pull``,
+       ``_clean_drop`` (pass); bank model with the free hold switched off
+       fails
+   * - R13
+     - With deferred snoops kept in engine entries, a no-data snoop's entry
+       frees when its response leaves, is taken by a snoop to another line
+       while still linked, and the two lists are spliced. The first line stays
+       E after the host was told S.
+     - high
+     - An engine entry and its credit are freed only after its response, its
+       data and its deferred action. Links are cleared at allocation.
+     - ``snoop_engine_seed1``, ``_seed2``, ``tracker_snoop_list`` (pass);
+       ``a_listed_kept`` in the snoop engine checker, proved at two entries
+       by ``make formal``
+   * - R14
+     - All 32 snoops on bank-0 lines of one data row, with partial-write
+       misses keeping that row closed after possible merges, were estimated
+       at 43 to 47 cycles from acceptance to response.
+     - medium
+     - None. Fills write whole lines and the share slots alternate tag writes
+       with tracker work, so about one possible merge is granted in 20
+       cycles. The worst case by arithmetic is 16 snoop grants in 20, about
+       40 cycles of queueing, so the margin is small.
+     - ``sys_snoop_latency_one_row`` (pass, 38 cycles at the ports)
+   * - R15
+     - Streaming 5-line bursts starting on even lines put 60% of the lines
+       in bank 0, whose 64-line read buffer half capped the stream at about
+       0.49 fills a cycle.
+     - medium
+     - One pool of 128 read buffer slots that either bank can use, stored in
+       two halves, each written by one bank, with a word for every slot.
+     - ``sys_stream_fill_even_five`` (0.492 before, 0.549 after, listed
+       known failure against 0.55; the limit is now the tracker, see the
+       known issues), ``sys_stream_fill_random`` (0.549, listed known
+       failure), ``sys_stream_fill_rate`` (pass, 0.556)
+
+Registered resolve result and linked deferred snoops
+----------------------------------------------------
+
+The resolve result is registered before the tracker applies it, and deferred
+snoops are kept in snoop engine entries linked per tracker entry. A reviewer
+worked cases through the proposal before its RTL was written. A top-level
+stress campaign on the finished RTL added R28.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R16
+     - A dirty eviction of V resolves in cycle 3 and SnpInv(V) in cycle 5.
+       The CAM compare of cycle 4 ran before the result was applied, so the
+       snoop finds no entry and answers RspIHitI, and the later write-back
+       overwrites a peer's newer data. The same gap allows two entries a line.
+     - high
+     - The CAM compare also covers the entries that the result register
+       creates in that cycle, and a newly allocated way counts as locked.
+     - ``tracker_free_hold``, ``proto_victim_reread``,
+       ``proto_evict_reread_1`` to ``_4`` (pass); bank model with the fold
+       switched off fails
+   * - R17
+     - A snoop one cycle behind an eviction finds no victim buffer entry in
+       the bypass and answers RspIHitI, or is deferred on the eviction entry.
+     - high
+     - The bypass carries the eviction entry and the victim buffer entry. The
+       victim buffer take and the snoop's victim flags still go to the
+       eviction engine from s3.
+     - ``proto_evict_race`` tests, ``proto_clean_evict_crossed`` (pass); bank
+       model with the victim bypass switched off fails
+   * - R18
+     - A fill resolves, and SnpInv resolves in the next cycle, sees the entry
+       unfilled and is deferred as no-data while a waiting write replays to
+       M, so the write is lost.
+     - high
+     - The bypass also applies completions (fill, deferred snoop, replay).
+     - ``proto_fill_race_*`` (13 tests), ``race_nodata_snoop_fill`` (pass)
+   * - R19
+     - The eviction entry offer is taken in s3 but reported a cycle later, so
+       the next miss in the bank takes the same offer and two victims share
+       one entry.
+     - high
+     - The take is registered with the result, and the bank skips that offer
+       in the next cycle.
+     - ``a_evict_offer_once`` in the tag pipe checker; ``random_coherent``,
+       ``tag_pipe_pressure`` (pass)
+   * - R20
+     - A new write is pointed by the bypass at a request that a replay just
+       created, ahead of an older write still on the replaying entry.
+     - high
+     - None needed. A replay's request reuses its own entry, so a line never
+       has two entries.
+     - one request entry a line, ``chx_tracker_inv_chk``; ``sys_same_id_full_set`` (pass)
+   * - R21
+     - GO-E with a write waiting, then SnpData and SnpInv of one host
+       transaction. If the no-data SnpInv is performed right after the fill,
+       ahead of SnpData, the line goes to I and SnpData has no data to send.
+     - high
+     - A no-data snoop behind a pending snoop is kept behind it, so a line's
+       snoops are performed in arrival order.
+     - ``tracker_snoop_list``, ``race_eight_snoops_one_htx`` (pass);
+       ``a_list_order`` in the snoop engine checker
+   * - R22
+     - A tracker entry frees with deferred snoops still listed, so their data
+       is never sent. A snoop on an Err grant leaks its credit the same way.
+     - high
+     - An entry frees only with an empty list. Snoops on an Err grant are
+       folded, completed at once or listed like any other.
+     - ``tracker_snoop_list``, ``random_coherent_err`` (pass); checker
+       assertion against a free with snoops pending
+   * - R23
+     - A pop and an append on one list in one cycle lose the new snoop, or a
+       stale tail splices two lists.
+     - high
+     - The head advances at the pick, an append to an empty list writes no
+       link, and a link is written only onto a tail with no successor.
+     - ``tracker_snoop_list`` (pass), checker assertions on links
+   * - R24
+     - A read buffer shared by both banks takes two writes a cycle on
+       one-write macros.
+     - medium
+     - Two physical halves, each written by one bank, each with a word for
+       every slot.
+     - ``sys_hit_per_bank`` (pass, one hit a bank a cycle),
+       ``read_hit_latency`` (pass, 8 cycles)
+   * - R25
+     - The registered result lengthens the fill loop by two or three cycles,
+       which the 0.55 streaming target cannot afford.
+     - medium
+     - The host request leaves straight from the result register, entries are
+       offered in the cycle they free, and a completion is picked beside the
+       issue arbiter.
+     - ``sys_stream_fill_rate``, ``sys_wb_fill_rate`` (pass, 0.556); the two
+       unbalanced patterns stay at 0.549 (known issue)
+   * - R26
+     - A no-data deferred snoop holds its credit for the host's data latency,
+       not for a few cycles as the interface said.
+     - low
+     - A no-data snoop that leaves the state already owed completes at once.
+       The interface states which snoops between a grant and its data hold
+       their credit.
+     - ``doc/interface.rst``; ``random_coherent_snoop_stream`` (pass)
+   * - R27
+     - The proposal left R14 open.
+     - medium
+     - As R14.
+     - ``sys_snoop_latency_one_row`` (pass, 38 cycles)
+   * - R28
+     - Snoop-only groups of three or more snoops on a line granted S, while
+       accelerator accesses wait on it, left the waiting accesses stuck for
+       good.
+     - high
+     - A deferred snoop that leaves the state already owed completes at once
+       and no longer holds the list.
+     - ``stress_snoop_groups_two_lines``,
+       ``random_coherent_snoop_stream_two_lines`` (pass)
