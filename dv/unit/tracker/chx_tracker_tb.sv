@@ -149,6 +149,8 @@ module chx_tracker_tb;
     snp_action_t action;
   } engine_entry_t;
 
+  localparam engine_entry_t EngineIdle = '{opcode: snp_opcode_e'(0), default: '0};
+
   typedef struct {
     vio_type_e kind;
     channel_e channel;
@@ -978,7 +980,7 @@ module chx_tracker_tb;
     axi_queue.delete();
     vio_expected.delete();
     for (int unsigned slot = 0; slot < FILL_ENTRIES; slot++) fill_busy[slot] = 1'b0;
-    for (int unsigned snoop = 0; snoop < SNP_ENTRIES; snoop++) engine[snoop] = '{default: '0};
+    for (int unsigned snoop = 0; snoop < SNP_ENTRIES; snoop++) engine[snoop] = EngineIdle;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       fill_expected[bank] = 1'b0;
       engine_read[bank] = '0;
@@ -1043,7 +1045,7 @@ module chx_tracker_tb;
         engine[link.idx].action_written = 1'b1;
         if (link.complete) begin
           check(!link.prev_valid, $sformatf("complete snoop %0d linked to a tail", link.idx));
-          engine[link.idx] = '{default: '0};
+          engine[link.idx] = EngineIdle;
         end else if (link.prev_valid) begin
           check(engine[link.prev].busy && engine[link.prev].deferred && !engine[link.prev].linked &&
                   (engine[link.prev].owner == engine[link.idx].owner), $sformatf(
@@ -1056,7 +1058,7 @@ module chx_tracker_tb;
       if (snoop_done_valid[bank]) begin
         check(engine[snoop_done_idx[bank]].busy && engine[snoop_done_idx[bank]].sent, $sformatf(
               "completion of snoop %0d that was never sent", snoop_done_idx[bank]));
-        engine[snoop_done_idx[bank]] = '{default: '0};
+        engine[snoop_done_idx[bank]] = EngineIdle;
       end
 
       // A performed fill frees the snoops folded into it
@@ -1069,7 +1071,7 @@ module chx_tracker_tb;
               (engine[snoop].owner == snoop_fill_idx[bank])) begin
             check(engine[snoop].action_written, $sformatf(
                   "folded snoop %0d performed before its link", snoop));
-            engine[snoop] = '{default: '0};
+            engine[snoop] = EngineIdle;
           end
         end
       end
@@ -1247,7 +1249,7 @@ module chx_tracker_tb;
             snoop_ops++;
             resolve_snoop(bank, s3[bank].line, s3[bank].snoop_opcode, hit, index,
                           s3[bank].snoop_idx, s3[bank].snoop_uqid, outcome[bank]);
-            if (!outcome[bank].snoop_valid) engine[s3[bank].snoop_idx] = '{default: '0};
+            if (!outcome[bank].snoop_valid) engine[s3[bank].snoop_idx] = EngineIdle;
           end
         endcase
       end
