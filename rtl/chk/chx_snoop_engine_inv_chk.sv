@@ -167,18 +167,32 @@ module chx_snoop_engine_inv_chk
     logic     successor_known;
     snp_idx_t successor_idx;
     uqid_t    successor_uqid;
+    logic     expect_valid_q;
+    snp_idx_t expect_idx_q;
+    uqid_t    expect_uqid_q;
 
     assign successor_idx = next_q[trk_snp_next_idx_i[bank]];
     assign successor_uqid = uqid_q[successor_idx];
     assign successor_known = int'(trk_snp_next_idx_i[bank]) < ENTRIES &&
         has_next_q[trk_snp_next_idx_i[bank]] && live_q[successor_idx];
 
+    // Hold the expected successor in flops, since $past of an array read is sampled
+    // differently by the two simulators
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        expect_valid_q <= 1'b0;
+        expect_idx_q   <= '0;
+        expect_uqid_q  <= '0;
+      end else begin
+        expect_valid_q <= successor_known;
+        expect_idx_q   <= successor_idx;
+        expect_uqid_q  <= successor_uqid;
+      end
+    end
+
     a_next_is_successor :
-    assert property (successor_known |=> snp_trk_next_o[bank].idx == $past(
-        successor_idx
-    ) && snp_trk_next_o[bank].uqid == $past(
-        successor_uqid
-    ));
+    assert property (expect_valid_q |->
+        snp_trk_next_o[bank].idx == expect_idx_q && snp_trk_next_o[bank].uqid == expect_uqid_q);
   end
   c_next_read :
   cover property (|(trk_snp_done_valid_i) && |(has_next_q & listed_q));
