@@ -11,62 +11,84 @@ the requirements ask for but that has not been done is listed as well.
    * - Item
      - Reason
    * - Timing at 400 MHz
-     - ``make synth`` meets the clock only by the synthesis tool's layout
-       estimate. The netlist timing before repair still fails in the
-       tracker, on paths from the bank's resolve result into the tracker
-       entries, and by smaller margins in the tag pipeline's replacement
-       path and the eviction engine (figures in ``README.md``). Two attempts
-       were made. Registering the resolve result changes the tracker and
-       bank contract (the bank's bypass would have to cover two resolves and
-       apply the previous resolve's effect on existing entries) and has not
-       been designed.
-   * - A fifth kept snoop that needs data on one tracker entry
-     - A tracker entry keeps at most four deferred snoops. Snoops that need
-       no data beyond that are folded into the last one, but a fifth that
-       needs data is logged as a snoop conflict and its data is never sent,
-       so its snoop engine entry is never freed. Closing it needs a snoop
-       hold in the bank while an entry is full, which has not been designed.
-   * - Six surviving mutants
-     - ``m05``, ``m08``, ``m10``, ``m16``, ``m18`` and ``m22`` of
-       ``dv/mutants/mutants.rst`` survive their tests. Each still needs a new
-       test or an equivalence proof. They are listed with their reasons in
-       ``dv/mutants/known_survivors.txt`` and do not fail ``make mutants``.
+     - The full-size netlist before repair still has failing endpoints
+       (``make synth``: worst slack -301 ps over 3,329 endpoints,
+       against -453 ps over 15,277 before the resolve result was
+       registered). The worst paths run from the bank's result register
+       into the tracker's entry offers (-301 ps), from the tag pipe's
+       way state through victim choice into the eviction engine's entry
+       registers (-216 ps) and its own state register (-213 ps), from
+       the set register into the pending tag writes (-209 ps), from the
+       drain range register into the read data buffer flags (-125 ps),
+       and from the APB request into the drain range register (-117 ps).
+       Two attempts were made on the tracker and on the accelerator
+       port. Slack before repair moves by up to a few hundred ps between
+       runs with small RTL changes, because the synthesis tool trades
+       slack for area. The estimate with layout wires meets the clock
+       with 35 ps of slack.
+   * - Streaming fill rate of unbalanced bursts
+     - ``sys_stream_fill_random`` (1 to 16 lines at random starts) and
+       ``sys_stream_fill_even_five`` (5-line bursts on even lines)
+       sustain 0.549 fills a cycle against the required 0.55, and are
+       listed known failures. The read data buffer no longer limits them
+       (a 256-slot trial gave the same figure). The limit is the
+       tracker's 120 request entries over a fill loop of about 218
+       cycles. Sequential bursts and write-back mode reach 0.556.
+   * - Snoop latency margin with a blocked data row
+     - With all 32 snoops on one bank-0 data row and partial-write
+       misses to that row, the worst snoop response measured is 38
+       cycles against 40 (``sys_snoop_latency_one_row``). The worst case
+       by arithmetic is about 40 cycles of queueing, so the margin is
+       small.
+   * - A waived mutant
+     - ``m22`` of ``dv/mutants/mutants.rst`` (reset value of the
+       eviction engine's data-present flag) is waived. The flag is
+       cleared at allocation before any read, and a victim snoop may not
+       name an entry that was never allocated. eqy cannot prove a
+       changed reset value equal, and the SymbiYosys miter in
+       ``dv/mutants/proofs/m22.sby`` did not close in about 20 minutes.
    * - Snoop rule violations can hold snoops back
-     - The snoop engine reports one violation a cycle and stops accepting
-       snoops while two or more snoop-rule reports wait, so a host that keeps
-       breaking the snoop rules sees its snoops wait for the reports.
-   * - Architecture changes not independently reviewed
-     - The design changed the plan in these points, which have not had the
-       independent review that the plan had: the read data buffer is two
-       halves of 64 lines, one a bank; the victim buffer is two halves of 8
-       lines; the snoop credit returns when the snoop's engine entry frees,
-       and each bank keeps a 32-line snoop data queue; non-snoop sources get
-       two slots in 20 while snoops wait; deferred snoops that need no data
-       take effect right after the fill.
-   * - Directed tests named by the protocol models
-     - ``doc/protocol_model.rst`` lists a directed test for every model
-       counterexample and scripted sequence. Most of those cases are run by
-       the ``proto_*`` and ``sys_*`` tests under other names, but the list
-       has not been checked one to one, and tests under the listed names do
-       not exist yet.
+     - The snoop engine reports one violation a cycle and stops
+       accepting snoops while two or more snoop-rule reports wait, so a
+       host that keeps breaking the snoop rules sees its snoops wait for
+       the reports.
    * - An honored discard is not signalled to the host
-     - After GO_WritePull_Drop the host cannot tell from the link whether
-       the device dropped the data or will send it, so it must keep the
-       eviction open for data it may never receive. The protocol model
-       raised this; the subset has no message for it yet.
-   * - Place and route, equivalence and gate-level checks
-     - ``make pnr`` is not in place. The routed layout, the equivalence proof
-       of the netlist against the RTL, the gate-level top-level test and the
-       start-from-X reset check of the synthesized netlist, which a release
-       needs, have not been run.
-   * - Coverage, formal and model runs outside CI
-     - ``make coverage``, ``make formal`` and ``make model`` are not part of
-       CI yet. ``make coverage`` fails: 21 of its 60 runs, all top-level
-       tests through the AXI master, stop under Verilator with "R beat on
-       ID N with no read outstanding" or "B on ID N with no write
-       outstanding", while the same tests pass on the simulator; the cause
-       is thought to be in the testbench and is not found yet. The other 39
-       runs give 99.2% of lines, 99.0% of branches and 256 of 264 checker
-       cover points. ``make formal`` proves 10 tasks and fails one: the
-       snoop dispatch proof at full size does not close in its time limit.
-       ``make model`` passes its 14 runs (``doc/protocol_model.rst``).
+     - After GO_WritePull_Drop the host cannot tell from the link
+       whether the device dropped the data or will send it, so it must
+       keep the eviction open for data it may never receive. The
+       protocol model raised this, and the subset has no message for it
+       yet.
+   * - Tracker not laid out
+     - ``make pnr`` lays out seven units, which pass. ``chx_tracker``
+       (about 260,000 cells) has not been laid out, because its timing
+       rework was not final and a layout of its size did not fit in the
+       time available. The whole design is not laid out, no DRC or LVS
+       beyond the router's own checks has been run on the GDS, and the
+       netlist tests run on the synthesized netlist, not on the routed
+       unit netlists. The port clock latency of the layout constraints
+       is set per unit (``syn/README.rst``), and the tracker will need
+       its own value once its clock tree is known.
+   * - Tracker invariants not proved
+     - At most one request and one eviction entry a line, and a host
+       answer naming a waiting entry being applied, are checked only in
+       simulation by ``chx_tracker_inv_chk``. The tracker's completion
+       bound is neither proved nor checked.
+   * - Proof sizes and assumptions
+     - The snoop engine proofs close at two entries and assume that the
+       tracker performs each deferred snoop list from its head, so list
+       order is checked only in simulation (``a_list_order``). The snoop
+       response bound is proved for the engine alone, and the 40-cycle
+       bound at the ports is measured, not proved. One R burst per AR is
+       checked only in simulation (``chx_axi_port_inv_chk``); per-ID R
+       order is proved on the order list.
+   * - Bank model reduced
+     - The Murphi bank model has the registered resolve result, the
+       bypasses, the CAM fold and the free hold, but one way and two
+       lines (two ways and three lines for the victim bypass run),
+       because two ways and three lines ran past five minutes. It does
+       not model the deferred snoop lists. The message model was not
+       rerun after the redesign.
+   * - Snoop between a read's data and its grant
+     - No test sends SnpData or SnpInv in the window between a read's
+       data and its grant (SnpCur does reach it), so two functional bins
+       of ``make coverage`` are not hit.
