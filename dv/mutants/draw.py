@@ -18,7 +18,7 @@ KEYWORDS = ("always|always_comb|always_ff|begin|case|default|end|endcase|endfunc
             "endmodule|endtask|for|function|generate|genvar|import|input|int|localparam|logic|module|"
             "output|parameter|priority|task|typedef|unique|wire")
 SKIP = re.compile(rf"^(//|/\*|\*|\)|(?!end\s+else\s+if)({KEYWORDS})\b|else\b(?!\s+if))|"
-                  r"^if\s*\(\s*!rst_ni\s*\)|^\w+\s+#?\(?$|^\w+(::\w+)?\s+\w+(\s*\[.*\])*\s*[;,]$")
+                  r"^if\s*\(\s*!rst_ni\s*\)|^\.[A-Z][A-Z0-9_]*\s*\(|^\w+\s+#?\(?$|^\w+(::\w+)?\s+\w+(\s*\[.*\])*\s*[;,]$")
 CONDITION = re.compile(r"^(end\s+)?(else\s+)?if\b")
 CONTROL_WORDS = {"valid", "ready", "state", "en", "enable", "ptr", "head", "tail", "count",
                  "grant", "full", "empty", "busy", "pending", "done", "active", "credit", "fire",
