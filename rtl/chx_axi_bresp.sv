@@ -46,22 +46,12 @@ module chx_axi_bresp
   logic [Entries-1:0] head;
   logic [Entries-1:0] complete;
   logic [Entries-1:0] eligible;
-  logic [Entries-1:0] priority_mask;
-  logic [Entries-1:0] masked_request;
-  entry_t last_winner_q;
-  logic masked_found;
-  entry_t masked_entry;
-  logic [Entries-1:0] unused_masked_onehot;
-  logic [Entries-1:0] unused_request_onehot;
+  logic [Entries-1:0] unused_select_onehot;
   logic select_found;
-  entry_t request_entry;
   entry_t select_entry;
   logic select_fire;
   logic b_valid_q;
   axi_b_t b_q;
-  logic append_valid_q;
-  axi_id_t append_id_q;
-  entry_t append_entry_q;
 
   // Offer the lowest free entry to the next AW
   chx_find_first #(
@@ -127,23 +117,6 @@ module chx_axi_bresp
     end
   end
 
-  // Register the AW before it joins its ID's list. Its B cannot be due before the list holds
-  // it, because the last W beat of a burst comes a cycle after its AW at the earliest.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      append_valid_q <= 1'b0;
-    end else begin
-      append_valid_q <= alloc_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
-      append_id_q    <= alloc_id_i;
-      append_entry_q <= free_entry_o;
-    end
-  end
-
   // Keep each ID's bursts in AW order
   chx_axi_order_list #(
       .ENTRIES(Entries),
@@ -151,9 +124,9 @@ module chx_axi_bresp
   ) u_order (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .append_valid_i(append_valid_q),
-      .append_id_i   (append_id_q[$clog2(IDS)-1:0]),
-      .append_entry_i(append_entry_q),
+      .append_valid_i(alloc_valid_i),
+      .append_id_i   (alloc_id_i[$clog2(IDS)-1:0]),
+      .append_entry_i(free_entry_o),
       .pop_valid_i   (select_fire),
       .pop_entry_i   (select_entry),
       .head_o        (head)
@@ -165,42 +138,17 @@ module chx_axi_bresp
   end
   assign eligible = head & complete;
 
-  // Favour the heads above the last winner. The mask comes from the winner register, so no
-  // search of the grant follows the select.
-  assign priority_mask[0] = 1'b0;
-  for (genvar entry = 1; entry < Entries; entry++) begin : gen_mask
-    assign priority_mask[entry] = EntryWidth'(entry) > last_winner_q;
-  end
-
-  assign masked_request = eligible & priority_mask;
-
-  chx_axi_first_free #(
+  chx_rr_arb #(
       .N(Entries)
-  ) u_masked_first (
-      .in_i    (masked_request),
-      .found_o (masked_found),
-      .index_o (masked_entry),
-      .onehot_o(unused_masked_onehot)
+  ) u_select (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (eligible),
+      .advance_i    (select_fire),
+      .grant_o      (unused_select_onehot),
+      .grant_valid_o(select_found),
+      .grant_index_o(select_entry)
   );
-
-  chx_axi_first_free #(
-      .N(Entries)
-  ) u_request_first (
-      .in_i    (eligible),
-      .found_o (select_found),
-      .index_o (request_entry),
-      .onehot_o(unused_request_onehot)
-  );
-
-  assign select_entry = masked_found ? masked_entry : request_entry;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_winner_q <= '1;
-    end else if (select_fire) begin
-      last_winner_q <= select_entry;
-    end
-  end
 
   assign select_fire = select_found && (!b_valid_q || axi_b_ready_i);
 
@@ -226,6 +174,6 @@ module chx_axi_bresp
   assign axi_b_o = b_q;
 
   logic unused_bresp;
-  assign unused_bresp = ^{unused_free_onehot, unused_masked_onehot, unused_request_onehot};
+  assign unused_bresp = ^{unused_free_onehot, unused_select_onehot};
 
 endmodule
