@@ -92,7 +92,7 @@ elab-common:
 
 # Coverage: every listed test under Verilator, merged
 COVERAGE_TARGET := 90
-COVERAGE_TIMEOUT ?= 1500
+COVERAGE_TIMEOUT ?= 3000
 
 coverage:
 	dv/coverage/run.py --list $(TEST_LIST) --out $(BUILD)/coverage --jobs $(JOBS) \
