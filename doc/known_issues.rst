@@ -86,9 +86,22 @@ the requirements ask for but that has not been done is listed as well.
        bypasses, the CAM fold and the free hold, but one way and two
        lines (two ways and three lines for the victim bypass run),
        because two ways and three lines ran past five minutes. It does
-       not model the deferred snoop lists. The message model was not
-       rerun after the redesign.
+       not model the deferred snoop lists, which are covered by the
+       tests and the snoop engine proofs only.
    * - Snoop between a read's data and its grant
      - No test sends SnpData or SnpInv in the window between a read's
        data and its grant (SnpCur does reach it), so two functional bins
        of ``make coverage`` are not hit.
+   * - Checker cover points not hit
+     - Nine checker cover points are not hit by any test under ``make
+       coverage``. Each is listed with its reason in
+       ``dv/coverage/cover_points``. Seven are rare timings that no test
+       aims at yet, one needs a snoop beyond the host's credits, and one
+       is reached only by the two listed known failures, whose coverage
+       is not merged.
+   * - B select timing change withdrawn
+     - A B-ordering change that registered each AW before it joined its
+       ID's list and removed the round-robin ripple cleared the -66 ps
+       and -52 ps B-ordering paths in synthesis, but the B ordering
+       proof of ``make formal`` failed on it, so the proved version of
+       ``chx_axi_bresp`` is kept and those paths stay open.

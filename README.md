@@ -66,35 +66,63 @@ It runs `make lint` (Verilator and slang on the design and on the design with
 its bound checkers), `make test` (every test in `dv/tests/tests.list`, unit
 and top level, on the simulator with assertions on), `make elab` (the
 synthesis front end checks the whole design for latches, loops and undriven
-or multiply driven nets) and `make mutants` (the planted faults of the units
-whose own tests pass). Outside CI, `make coverage`, `make formal`,
-`make model` (the Murphi models, needs the `rumur` package) and
-`make synth` are available. The tools behind each target are listed in
-[tools/README.rst](tools/README.rst).
+or multiply driven nets), `make mutants` (the planted faults of
+`dv/mutants/mutants.rst`, each on a copy of the RTL), `make coverage` (every
+listed test under Verilator, with line, branch, cover point and functional
+coverage) and `make formal` (the SymbiYosys proofs of `formal/`). Outside CI,
+`make model` (the Murphi models, needs the `rumur` package), `make synth`
+(synthesis and timing of the whole design), `make pnr` (unit layouts,
+equivalence of each routed netlist and the netlist tests, see
+[syn/README.rst](syn/README.rst)) and `make gatesim` (the smoke test and a
+reset from unknown values on the synthesized netlist) are available. The
+tools behind each target are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 Figures from the tests were measured by `make test` (each row names its test,
-whose log prints the figure as a `MEASURE` line). Synthesis figures were
-measured by `make synth`.
+whose log prints the figure as a `MEASURE` line). The other figures name the
+target that measured them.
 
 | Figure | Requirement | Measured | Where |
 | --- | --- | --- | --- |
 | read hit, AR handshake to first RVALID, idle port | 8 cycles | 8 cycles | `make test`, `read_hit_latency` |
 | hits a bank sustains | one a cycle | 1.000 reads and 1.000 writes a cycle in each bank | `make test`, `sys_hit_per_bank` |
 | partial-write merges a bank sustains | one a cycle | 1.000 a cycle in each bank | `make test`, `sys_merge_rate` |
-| streaming reads to distinct lines, 200-cycle host | at least 0.55 fills a cycle | 0.556 | `make test`, `sys_stream_fill_rate` |
+| streaming reads, sequential 8-line bursts, 200-cycle host | at least 0.55 fills a cycle | 0.556 | `make test`, `sys_stream_fill_rate` |
 | the same in write-back mode, warm cache, silent clean victims | at least 0.55 fills a cycle | 0.556 | `make test`, `sys_wb_fill_rate` |
-| snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 15 cycles, both banks | `make test`, `sys_snoop_latency` |
+| the same, bursts of 1 to 16 lines at random starts | at least 0.55 fills a cycle | 0.549, not met | `make test`, `sys_stream_fill_random` (known failure) |
+| the same, 5-line bursts on even lines, 60% in one bank | at least 0.55 fills a cycle | 0.549, not met | `make test`, `sys_stream_fill_even_five` (known failure) |
+| snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 14 cycles, both banks | `make test`, `sys_snoop_latency` |
 | the same with all 32 snoops kept on one bank | at most 40 cycles | 38 cycles | `make test`, `sys_snoop_latency_one_bank` |
-| the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 10 cycles | `make test`, `sys_snpcur_storm` |
-| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 4 ps of slack | `make synth` |
-| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -453 ps in the tracker, -121 ps in the accelerator port, -33 ps in control | `make synth` |
-| cells, registers, area | | 576,815 cells, 99,684 registers, 140,579 um2, 81 RAM macros | `make synth` |
+| the same on one data row, with partial-write misses to that row | at most 40 cycles | 38 cycles | `make test`, `sys_snoop_latency_one_row` |
+| the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 9 cycles | `make test`, `sys_snpcur_storm` |
+| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 35 ps of slack | `make synth` |
+| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -301 ps over 3,329 endpoints (tracker, tag pipe, eviction engine, accelerator port, control) | `make synth` |
+| cells, registers, area | | 546,497 cells, 96,996 registers, 137,169 um2, 81 RAM macros | `make synth` |
+| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 7 of 8 units; the tracker is not laid out | `make pnr` (figures per unit in `syn/README.rst`) |
+| synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
-`make coverage` measured 99.2% of RTL lines and 99.0% of branches over the 39
-of its 60 runs that pass under Verilator; the other 21 fail there (see the
-known issues). `make formal` proves 10 of its 11 tasks. `make model` passes
-its 14 Murphi runs. `make test` runs 157 tests, all passing. `make mutants` kills 24 of the 30
-planted faults, and the other six are listed as known survivors. The open
-items are in [doc/known_issues.rst](doc/known_issues.rst).
+The synthesis figures were measured with a B-ordering change in the
+accelerator port that was later withdrawn because its proof failed (see the
+known issues). The unit layouts were run before the tracker and snoop engine
+redesign landed, and the netlist tests on the synthesized design before it.
+
+`make test` runs 202 tests: 200 pass, and the two unbalanced streaming
+fill-rate tests are listed known failures. `make coverage` runs every listed
+test under Verilator and measured 99.3% of RTL lines (2,654 of 2,672) and
+99.2% of branches (3,161 of 3,188), 321 of 330 checker cover points and 124
+of 159 functional bins, each item not hit listed with its reason in
+`dv/coverage/`. In that run one test (`sys_snoop_latency_one_row`) ran out of
+its processor-time limit of 600 s and its data is not merged, and the limit
+has since been raised. `make formal` proves 21 tasks at the reduced sizes given in
+[formal/README.rst](formal/README.rst). `make mutants` kills 28 of the 30
+planted faults of `dv/mutants/mutants.rst` and two are waived with their
+reasons. `make model` passes its 16 runs: the message and bank models hold, and
+each relaxed message-model variant and each bank model with a bypass, the CAM
+fold or the free hold switched off finds its violation
+(`doc/protocol_model.rst`).
+
+Release 1.0 is not claimed. The netlist timing before repair, the tracker's
+layout, the streaming fill rate of unbalanced bursts and the tracker proofs
+are still open. The open items are in
+[doc/known_issues.rst](doc/known_issues.rst).
