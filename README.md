@@ -109,12 +109,10 @@ redesign landed, and the netlist tests on the synthesized design before it.
 
 `make test` runs 202 tests: 200 pass, and the two unbalanced streaming
 fill-rate tests are listed known failures. `make coverage` runs every listed
-test under Verilator and measured 99.3% of RTL lines (2,654 of 2,672) and
-99.2% of branches (3,161 of 3,188), 321 of 330 checker cover points and 124
+test under Verilator and measured 99.3% of RTL lines (2,639 of 2,657) and
+99.1% of branches (3,142 of 3,169), 321 of 330 checker cover points and 124
 of 159 functional bins, each item not hit listed with its reason in
-`dv/coverage/`. In that run one test (`sys_snoop_latency_one_row`) ran out of
-its processor-time limit of 600 s and its data is not merged, and the limit
-has since been raised. `make formal` proves 21 tasks at the reduced sizes given in
+`dv/coverage/`. `make formal` proves 21 tasks at the reduced sizes given in
 [formal/README.rst](formal/README.rst). `make mutants` kills 28 of the 30
 planted faults of `dv/mutants/mutants.rst` and two are waived with their
 reasons. `make model` passes its 16 runs: the message and bank models hold, and
