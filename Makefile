@@ -95,8 +95,9 @@ COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 3000
 
 coverage:
-	dv/coverage/run.py --list $(TEST_LIST) --out $(BUILD)/coverage --jobs $(JOBS) \
-	  --timeout $(COVERAGE_TIMEOUT) --target $(COVERAGE_TARGET) $(if $(TESTS),--tests '$(TESTS)')
+	dv/coverage/run.sh --list $(TEST_LIST) --out $(BUILD)/coverage --jobs $(JOBS) \
+	  --timeout $(COVERAGE_TIMEOUT) --target $(COVERAGE_TARGET) $(if $(TESTS),--tests '$(TESTS)') \
+	  --durations $(BUILD)/tests/results.txt
 
 # Formal proofs: every task of every formal/*.sby, each within FORMAL_TIMEOUT seconds
 SBY ?= sby

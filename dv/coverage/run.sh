@@ -1,0 +1,157 @@
+#!/usr/bin/env bash
+# Coverage under Verilator
+set -euo pipefail
+
+list=dv/tests/tests.list
+out=build/coverage
+jobs=$(nproc)
+cpu_limit=3000
+target=90
+pattern=
+durations=
+while [[ $# -gt 0 ]]; do
+  case $1 in
+    --list) list=$2; shift 2 ;;
+    --out) out=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
+    --timeout) cpu_limit=$2; shift 2 ;;
+    --target) target=$2; shift 2 ;;
+    --tests) pattern=$2; shift 2 ;;
+    --durations) durations=$2; shift 2 ;;
+    *)
+      echo "usage: $0 [--list FILE] [--out DIR] [--jobs N] [--timeout CPU_SECONDS]" \
+        "[--target PERCENT] [--tests REGEX] [--durations RESULTS]" >&2
+      exit 2
+      ;;
+  esac
+done
+
+for tool in verilator verilator_coverage; do
+  command -v $tool >/dev/null || { echo "error: $tool is not on PATH" >&2; exit 1; }
+done
+[[ -f $list ]] || { echo "error: no test list at $list" >&2; exit 1; }
+rm -rf "$out/runs" "$out/merged.dat" "$out/coverage.info" "$out/annotated"
+mkdir -p "$out/builds" "$out/runs"
+
+# Build one testbench, words: jobs, file list, top, parameters and C sources
+build_one() {
+  local directory=$1 jobs=$2 filelist=$3 top=$4 start=$SECONDS
+  shift 4
+  local makeflags="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  mkdir -p "$directory"
+  command -v ccache >/dev/null && makeflags+=" OBJCACHE=ccache"
+  if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+      -Wno-style --x-initial unique --x-assign unique --timescale 1ns/1ps \
+      -MAKEFLAGS "$makeflags" dv/coverage/verilator.vlt -f "$filelist" --top-module "$top" "$@" \
+      -j "$jobs" --Mdir "$directory/obj" -o sim >"$directory/build.log" 2>&1; then
+    echo "BUILT $(basename "$directory") ($((SECONDS - start))s)"
+  else
+    echo "FAIL $(basename "$directory") (build, $((SECONDS - start))s, $directory/build.log)"
+  fi
+}
+
+# Run one test, words: known, name, build, seed, plusargs
+run_one() {
+  local known=$1 name=$2 build=$3 seed=$4 start=$SECONDS status="no build" verdict=FAIL
+  shift 4
+  local directory=$OUT/runs/$name
+  mkdir -p "$directory"
+  if [[ -x $build/obj/sim ]]; then
+    status=0
+    local command=("$(realpath "$build")/obj/sim" "+verilator+seed+$seed" +verilator+rand+reset+2
+      +verilator+coverage+file+coverage.dat "$@")
+    echo "# ${command[*]}" >"$directory/sim.log"
+    # Limit processor time, so a loaded machine does not fail a run that would pass, and keep a
+    # wall limit for a run that stops making progress
+    (cd "$directory" && ulimit -t "$CPU_LIMIT" &&
+      timeout --kill-after=10 $((8 * CPU_LIMIT)) "${command[@]}") >>"$directory/sim.log" 2>&1 ||
+      status=$?
+    if [[ $status -eq 0 && -s $directory/coverage.dat ]] &&
+      grep -q '^TEST PASSED' "$directory/sim.log" &&
+      ! grep -q -E '^%(Error|Fatal)|TEST FAILED|Assertion failed' "$directory/sim.log"; then
+      verdict=PASS
+    fi
+  fi
+  [[ $known == 1 ]] && verdict=KNOWN-$verdict
+  echo "$verdict $name ($((SECONDS - start))s, exit $status, $directory/sim.log)"
+}
+export -f build_one run_one
+export OUT=$out CPU_LIMIT=$cpu_limit
+
+# Select tests and group them by build: file list, top, parameters and C sources
+: >"$out/selected.txt"
+: >"$out/builds.txt"
+while read -r name filelist top seed rest; do
+  [[ -z ${name:-} || $name == \#* ]] && continue
+  known=0
+  [[ $name == known:* ]] && known=1 && name=${name#known:}
+  [[ -n $pattern && ! $name =~ $pattern ]] && continue
+  build_words=()
+  plusargs=()
+  for word in ${rest:-}; do
+    case $word in
+      -G*=* | *.c) build_words+=("$word") ;;
+      +*) plusargs+=("$word") ;;
+      random-init=*/*) seed=${word#random-init=} && seed=${seed%%/*} ;;
+      *) echo "error: $list: unknown word '$word' on the line of $name" >&2; exit 1 ;;
+    esac
+  done
+  key="$filelist $top ${build_words[*]}"
+  build=$out/builds/$top-$(md5sum <<<"$key" | cut -c1-10)
+  grep -q -F -x "$build $key" "$out/builds.txt" || echo "$build $key" >>"$out/builds.txt"
+  echo "$known $name $build $seed ${plusargs[*]}" >>"$out/selected.txt"
+done <"$list"
+selected=$(wc -l <"$out/selected.txt")
+[[ $selected -gt 0 ]] || { echo "error: no test selected" >&2; exit 1; }
+
+# Order the runs longest first by the simulator's times, when a test run left them
+if [[ -f $durations ]]; then
+  awk 'NR == FNR { if ($3 ~ /^\([0-9]+s,$/) time[$2] = substr($3, 2) + 0; next }
+       { print (($2 in time) ? time[$2] : 0) "\t" $0 }' "$durations" "$out/selected.txt" |
+    sort -s -t $'\t' -k1,1nr | cut -f2- >"$out/order.txt"
+else
+  cp "$out/selected.txt" "$out/order.txt"
+fi
+builds=$(wc -l <"$out/builds.txt")
+echo "coverage: $selected tests on $builds builds, $jobs jobs, ${cpu_limit} processor seconds a run"
+
+# Build every testbench, the one with most runs first and on every job
+export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$out")/ccache}
+start=$SECONDS
+awk 'NR == FNR { runs[$3]++; next } { print runs[$1] "\t" $0 }' "$out/selected.txt" \
+  "$out/builds.txt" | sort -s -t $'\t' -k1,1nr | cut -f2- |
+  awk -v jobs="$jobs" '{ $1 = $1 " " (NR == 1 ? jobs : 1); print }' |
+  xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'build_one $1' build | tee "$out/built.txt"
+echo "coverage: builds took $((SECONDS - start))s"
+
+# Run every test
+start=$SECONDS
+xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' run <"$out/order.txt" | tee "$out/results.txt"
+echo "coverage: runs took $((SECONDS - start))s"
+
+errors=0
+reported=$(grep -c -E '^(KNOWN-)?(PASS|FAIL) ' "$out/results.txt" || true)
+failed=$(grep -c '^FAIL ' "$out/results.txt" || true)
+echo "$(grep -c '^KNOWN-' "$out/results.txt" || true) known" \
+  "($(grep -c '^KNOWN-FAIL ' "$out/results.txt" || true) failed," \
+  "$(grep -c '^KNOWN-PASS ' "$out/results.txt" || true) passed)"
+echo "$(grep -c '^PASS ' "$out/results.txt" || true) passed, $failed failed"
+if [[ $reported -ne $selected || $failed -gt 0 ]] || grep -q '^FAIL ' "$out/built.txt"; then
+  echo "error: coverage builds or runs failed ($reported of $selected runs reported)" >&2
+  errors=1
+fi
+
+# Merge the runs that passed
+start=$SECONDS
+mapfile -t data < <(awk -v runs="$out/runs" '$1 ~ /PASS$/ { print runs "/" $2 "/coverage.dat" }' \
+  "$out/results.txt")
+[[ ${#data[@]} -gt 0 ]] || { echo "error: no coverage data" >&2; exit 1; }
+verilator_coverage --write "$out/merged.dat" "${data[@]}"
+verilator_coverage --write-info "$out/coverage.info" "$out/merged.dat"
+verilator_coverage --annotate "$out/annotated" "$out/merged.dat" >/dev/null
+echo "coverage: merge took $((SECONDS - start))s"
+
+# Report against the target and the reasons files
+dv/coverage/report.py --data "$out/merged.dat" --info "$out/coverage.info" --target "$target" \
+  --out "$out" || errors=1
+exit $errors
