@@ -52,17 +52,20 @@ ci: lint test elab mutants coverage formal
 verilator_lint = $(VERILATOR) --lint-only -Wall --assert $(LINT_WAIVERS)
 slang_lint = $(SLANG) -Werror -q
 
-lint: lint-design lint-checkers
+# Run both builds at once, and Verilator beside slang in each
+lint:
+	@$(MAKE) --no-print-directory -j2 --output-sync=target lint-design lint-checkers
 
+lint-design: LINT_FILES = -f $(DESIGN_F) -f $(MACROS_F)
+lint-checkers: LINT_FILES = -f $(DESIGN_F) -f $(CHECKER_F) -f $(MACROS_F)
 lint-design: | require-design
-	@echo "lint: $(TOP) from $(DESIGN_F)"
-	$(verilator_lint) -f $(DESIGN_F) -f $(MACROS_F) --top-module $(TOP)
-	$(slang_lint) -f $(DESIGN_F) -f $(MACROS_F) --top $(TOP)
-
 lint-checkers: | require-design require-checkers
-	@echo "lint: $(TOP) with checkers from $(CHECKER_F)"
-	$(verilator_lint) -f $(DESIGN_F) -f $(CHECKER_F) -f $(MACROS_F) --top-module $(TOP)
-	$(slang_lint) -f $(DESIGN_F) -f $(CHECKER_F) -f $(MACROS_F) --top $(TOP)
+
+lint-design lint-checkers:
+	@echo "lint: $(TOP) from $(LINT_FILES)"
+	$(verilator_lint) $(LINT_FILES) --top-module $(TOP) & verilator=$$!; \
+	  status=0; $(slang_lint) $(LINT_FILES) --top $(TOP) || status=1; \
+	  wait $$verilator || status=1; exit $$status
 
 lint-common:
 	@for top in $(COMMON_TOPS); do \
