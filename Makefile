@@ -123,7 +123,8 @@ MUTANT_FLAGS ?=
 
 mutants:
 	SIMULATOR=$(SIMULATOR) dv/mutants/run.py --table $(MUTANT_TABLE) \
-	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out $(BUILD)/mutants $(MUTANT_FLAGS)
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out $(BUILD)/mutants \
+	  --durations $(BUILD)/tests/results.txt $(MUTANT_FLAGS)
 
 # Steps not yet in place
 
