@@ -118,11 +118,19 @@ while read -r name filelist top seed rest; do
   printf '%s\n' "$known $name $filelist $top $seed ${rest:-}" >>"$records"
 done <"$list"
 
+# Start the tests that took longest in the last run first
+results="$build/tests/results.txt"
+if [[ -f $results ]]; then
+  awk 'NR == FNR { if ($3 ~ /^\([0-9]+s,$/) time[$2] = substr($3, 2) + 0; next }
+       { print (($2 in time) ? time[$2] : 0) "\t" $0 }' "$results" "$records" |
+    sort -s -t $'\t' -k1,1nr | cut -f2- >"$records.sorted"
+  mv "$records.sorted" "$records"
+fi
+
 selected=$(wc -l <"$records")
 echo "running $selected tests from $list on $jobs jobs, ${timeout_seconds}s each"
 
 # Run in parallel and print each verdict as it arrives
-results="$build/tests/results.txt"
 export BUILD=$build SIMULATOR=$simulator TEST_TIMEOUT=$timeout_seconds
 xargs -r -d '\n' -n 1 -P "$jobs" "$0" --one <"$records" | tee "$results"
 
