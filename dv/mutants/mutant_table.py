@@ -13,25 +13,8 @@ UNITS = {"axi": "chx_axi_", "tag_pipe": "chx_tag_pipe", "data_array": "chx_data_
          "tracker": "chx_tracker", "snoop_engine": "chx_snoop_engine",
          "evict_engine": "chx_evict_engine", "host_if": "chx_host_if", "ctrl": "chx_ctrl"}
 
-HEADER = """\
-Mutants
-=======
-
-Every row of this table is a deliberate test bug: a one-line fault in the
-RTL that a test is expected to catch. The faults are never switched into the
-design. ``dv/mutants/run.py`` applies each one to a copy of the RTL under
-``build/mutants/`` and runs the row's test on that copy.
-
-Rows are added by ``dv/mutants/draw.py`` and are never renumbered. A row is
-taken out only when its mutant does not build or its line is gone. The Test
-column may be edited by hand. A reason that begins with ``Equivalent``
-records a proof that the mutant cannot change the design's behavior, and any
-other reason waives a survivor.
-
-.. list-table::
-   :header-rows: 1
-
-"""
+# Title and directive of a new table; an existing table keeps its own text
+PREAMBLE = "Mutants\n=======\n\n.. list-table::\n   :header-rows: 1\n\n"
 
 
 def unit_of(path):
@@ -70,7 +53,9 @@ def write_table(path, rows):
             if key in LITERAL and row is not header:
                 value = f"``{value}``"
             lines.append(("   * -" if index == 0 else "     -") + (f" {value}" if value else ""))
-    Path(path).write_text(HEADER + "\n".join(lines) + "\n")
+    text = Path(path).read_text() if Path(path).is_file() else PREAMBLE
+    preamble = text[:text.find("   * -")] if "   * -" in text else PREAMBLE
+    Path(path).write_text(preamble + "\n".join(lines) + "\n")
 
 
 def read_tests(path):
