@@ -98,9 +98,9 @@ COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 3000
 
 coverage:
-	dv/coverage/run.sh --list $(TEST_LIST) --out $(BUILD)/coverage --jobs $(JOBS) \
-	  --timeout $(COVERAGE_TIMEOUT) --target $(COVERAGE_TARGET) $(if $(TESTS),--tests '$(TESTS)') \
-	  --durations $(BUILD)/tests/results.txt
+	TEST_LIST=$(TEST_LIST) COVERAGE_OUT=$(BUILD)/coverage JOBS=$(JOBS) TESTS='$(TESTS)' \
+	  COVERAGE_TIMEOUT=$(COVERAGE_TIMEOUT) COVERAGE_TARGET=$(COVERAGE_TARGET) \
+	  TEST_RESULTS=$(BUILD)/tests/results.txt dv/coverage/run.sh
 
 # Formal proofs: every task of every formal/*.sby, each within FORMAL_TIMEOUT seconds
 SBY ?= sby

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Coverage report
 
-import argparse
 import re
 import sys
 from collections import defaultdict
@@ -11,14 +10,13 @@ HERE = Path(__file__).resolve().parent
 CHECKERS = re.compile(r"(^|/)rtl/(common/)?chk/")
 
 
-def read_reasons(path, fields):
-    rows = []
-    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
-        if text.strip() and not text.lstrip().startswith("#"):
-            row = [field.strip() for field in text.split(" | ")]
-            if len(row) != fields or not row[-1]:
-                sys.exit(f"error: {path}:{number}: expected {fields} fields, the last a reason")
-            rows.append(row)
+def reasons(name, fields):
+    rows = [[field.strip() for field in text.split(" | ")]
+            for text in (HERE / name).read_text().splitlines()
+            if text.strip() and not text.lstrip().startswith("#")]
+    for row in rows:
+        if len(row) != fields or not row[-1]:
+            sys.exit(f"error: {name}: expected {fields} fields, the last a reason: {row}")
     return rows
 
 
@@ -26,117 +24,99 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def rtl_name(path):
-    path = path[path.find("rtl/"):] if "rtl/" in path else path
-    return path if path.startswith("rtl/") and not CHECKERS.search(path) else None
-
-
-# Lines and branches of the shipped RTL, less the exclusions
+# Lines and branches of the shipped RTL, less the excluded lines
 def lines_and_branches(info, target, out):
-    exclusions = read_reasons(HERE / "exclusions", 3)
     errors, excluded = [], defaultdict(set)
-    for file, pattern, _ in exclusions:
+    for file, pattern, _ in reasons("exclusions", 3):
         source = Path(file).read_text().splitlines() if Path(file).is_file() else []
         numbers = {n for n, text in enumerate(source, 1) if re.search(pattern, text)}
+        excluded[file] |= numbers
         if not numbers:
             errors.append(f"exclusion matches no line: {file} | {pattern}")
-        excluded[file] |= numbers
 
-    lines, branches, file = defaultdict(dict), defaultdict(dict), None
-    for text in Path(info).read_text().splitlines():
-        kind, _, value = text.partition(":")
+    counts, file = defaultdict(dict), None
+    for kind, _, value in (text.partition(":") for text in Path(info).read_text().splitlines()):
+        fields = value.split(",")
         if kind == "SF":
-            file = rtl_name(value)
-        elif file and kind in ("DA", "BRDA"):
-            fields = value.split(",")
-            if int(fields[0]) in excluded[file]:
-                continue
-            table, key = (lines, fields[0]) if kind == "DA" else (branches, tuple(fields[:3]))
-            count = 0 if fields[-1] == "-" else int(fields[-1])
-            table[file][key] = table[file].get(key, 0) + count
+            match = re.search(r"(^|/)(rtl/.*)", value)
+            file = match.group(2) if match and not CHECKERS.search(value) else None
+        elif file and kind in ("DA", "BRDA") and int(fields[0]) not in excluded[file]:
+            key = (kind, *fields[:-1])
+            counts[file][key] = counts[file].get(key, 0) + int(fields[-1].replace("-", "0"))
 
-    # Tabulate per file
-    table = [f"{'file':<40} {'lines':>19} {'branches':>19}"]
-    totals, missed = [0, 0, 0, 0], []
-    for file in sorted(set(lines) | set(branches)):
-        counts = [sum(1 for count in lines[file].values() if count), len(lines[file]),
-                  sum(1 for count in branches[file].values() if count), len(branches[file])]
-        totals = [total + count for total, count in zip(totals, counts)]
-        table.append(f"{file:<40} {row(*counts)}")
-        numbers = sorted(int(number) for number, count in lines[file].items() if not count)
-        if numbers:
-            missed.append(f"{file}: {' '.join(map(str, numbers))}")
-    table.append(f"{'total':<40} {row(*totals)}")
-    (out / "summary.txt").write_text("\n".join(table) + "\n")
-    (out / "uncovered_lines.txt").write_text("\n".join(missed) + "\n")
-    print("\n".join(table))
+    # Tabulate per file and in total
+    table, totals = [], defaultdict(int)
+    for file in sorted(counts):
+        row = [file]
+        for name, kind in (("lines", "DA"), ("branches", "BRDA")):
+            points = [count for key, count in counts[file].items() if key[0] == kind]
+            hit = sum(1 for count in points if count)
+            totals[kind, "hit"] += hit
+            totals[kind] += len(points)
+            row.append(f"{name} {hit}/{len(points)} {percent(hit, len(points)):.1f}%")
+        missed = sorted({int(key[1]) for key, count in counts[file].items()
+                         if key[0] == "DA" and not count})
+        table.append(", ".join(row) + (f", lines not hit: {' '.join(map(str, missed))}"
+                                       if missed else ""))
+    total = [f"{name} {totals[kind, 'hit']}/{totals[kind]} "
+             f"{percent(totals[kind, 'hit'], totals[kind]):.1f}%"
+             for name, kind in (("lines", "DA"), ("branches", "BRDA"))]
+    (out / "summary.txt").write_text("\n".join(table + ["total, " + ", ".join(total)]) + "\n")
+    print(f"RTL: {', '.join(total)} in {len(counts)} files ({out / 'summary.txt'})")
 
-    if not totals[1] or not totals[3]:
+    if not totals["DA"] or not totals["BRDA"]:
         errors.append("no RTL lines or branches in the coverage data")
-    elif percent(totals[0], totals[1]) < target or percent(totals[2], totals[3]) < target:
+    elif min(percent(totals[kind, "hit"], totals[kind]) for kind in ("DA", "BRDA")) < target:
         errors.append(f"RTL lines or branches below {target}%")
     return errors
 
 
-def row(lines_hit, lines, branches_hit, branches):
-    return (f"{lines_hit:>6}/{lines:<5} {percent(lines_hit, lines):5.1f}% "
-            f"{branches_hit:>6}/{branches:<5} {percent(branches_hit, branches):5.1f}%")
-
-
 # Every item not hit has a reason, and every reason names an item not hit
-def items(title, counts, reasons_file, out_file):
-    reasons = read_reasons(reasons_file, 2)
-    missed = sorted(name for name, count in counts.items() if not count)
-    out_file.write_text("".join(f"{'hit' if counts[name] else 'not-hit'} {name} {counts[name]}\n"
-                                for name in sorted(counts)))
+def items(title, counts, name, out_file):
+    rows = reasons(name, 2)
+    missed = sorted(item for item, count in counts.items() if not count)
+    out_file.write_text("".join(f"{'hit' if counts[item] else 'not-hit'} {item} {counts[item]}\n"
+                                for item in sorted(counts)))
     print(f"{title}: {len(counts) - len(missed)} hit, {len(missed)} not hit ({out_file})")
     errors = [] if counts else [f"no {title} in the coverage data"]
-    for name in missed:
-        reason = next((reason for pattern, reason in reasons if re.search(pattern, name)), None)
-        print(f"  not hit: {name}: {reason or 'NO REASON GIVEN'}")
+    for item in missed:
+        reason = next((reason for pattern, reason in rows if re.search(pattern, item)), None)
+        print(f"  not hit: {item}: {reason or 'NO REASON GIVEN'}")
         if reason is None:
-            errors.append(f"{title}: {name} not hit and has no reason")
-    for pattern, _ in reasons:
-        hit = [name for name in counts if counts[name] and re.search(pattern, name)]
+            errors.append(f"{title}: {item} not hit and has no reason")
+    for pattern, _ in rows:
+        hit = [item for item in counts if counts[item] and re.search(pattern, item)]
         if hit:
             errors.append(f"{title}: reason given for {hit[0]}, which is hit")
-        elif not any(re.search(pattern, name) for name in missed):
+        elif not any(re.search(pattern, item) for item in missed):
             errors.append(f"{title}: reason matches nothing: {pattern}")
     return errors
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Check merged coverage against the targets")
-    parser.add_argument("--data", required=True, help="merged coverage data")
-    parser.add_argument("--info", required=True, help="the same data as lcov info")
-    parser.add_argument("--target", type=float, required=True)
-    parser.add_argument("--out", required=True)
-    arguments = parser.parse_args()
-    out = Path(arguments.out)
-    errors = lines_and_branches(arguments.info, arguments.target, out)
+def main(data, info, target, out):
+    out = Path(out)
+    errors = lines_and_branches(info, float(target), out)
 
-    # Count checker cover points and covergroup bins
+    # Sum checker cover points and covergroup bins over their instances
     points, bins = defaultdict(int), defaultdict(int)
-    for text in Path(arguments.data).read_text(errors="replace").splitlines():
-        match = re.match(r"^C '(.*)' (\d+)$", text)
-        if not match:
-            continue
+    for match in re.finditer(r"^C '(.*)' (\d+)$", Path(data).read_text(errors="replace"), re.M):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-        count = int(match.group(2))
         file = fields.get("f", "")
         if fields.get("t") == "user" and CHECKERS.search(file):
             file = file[file.find("rtl/"):]
             source = Path(file).read_text().splitlines()[int(fields["l"]) - 1].strip()
-            points[f"{file}:{fields['l']} {source}"] += count
+            points[f"{file}:{fields['l']} {source}"] += int(match.group(2))
         elif fields.get("t") == "covergroup":
-            bins[fields["h"]] += count
+            bins[fields["h"]] += int(match.group(2))
 
-    errors += items("cover points", points, HERE / "cover_points", out / "cover_points.txt")
-    errors += items("functional bins", bins, HERE / "bins", out / "bins.txt")
+    errors += items("cover points", points, "cover_points", out / "cover_points.txt")
+    errors += items("functional bins", bins, "bins", out / "bins.txt")
     for error in errors:
         print(f"error: {error}", file=sys.stderr)
     return 1 if errors else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    if len(sys.argv) != 5:
+        sys.exit("usage: report.py MERGED.dat MERGED.info TARGET_PERCENT OUT_DIR")
+    sys.exit(main(*sys.argv[1:]))

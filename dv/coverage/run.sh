@@ -2,29 +2,13 @@
 # Coverage under Verilator
 set -euo pipefail
 
-list=dv/tests/tests.list
-out=build/coverage
-jobs=$(nproc)
-cpu_limit=3000
-target=90
-pattern=
-durations=
-while [[ $# -gt 0 ]]; do
-  case $1 in
-    --list) list=$2; shift 2 ;;
-    --out) out=$2; shift 2 ;;
-    --jobs) jobs=$2; shift 2 ;;
-    --timeout) cpu_limit=$2; shift 2 ;;
-    --target) target=$2; shift 2 ;;
-    --tests) pattern=$2; shift 2 ;;
-    --durations) durations=$2; shift 2 ;;
-    *)
-      echo "usage: $0 [--list FILE] [--out DIR] [--jobs N] [--timeout CPU_SECONDS]" \
-        "[--target PERCENT] [--tests REGEX] [--durations RESULTS]" >&2
-      exit 2
-      ;;
-  esac
-done
+list=${TEST_LIST:-dv/tests/tests.list}
+out=${COVERAGE_OUT:-build/coverage}
+jobs=${JOBS:-$(nproc)}
+cpu_limit=${COVERAGE_TIMEOUT:-3000}
+target=${COVERAGE_TARGET:-90}
+pattern=${TESTS:-}
+durations=${TEST_RESULTS:-}
 
 for tool in verilator verilator_coverage; do
   command -v $tool >/dev/null || { echo "error: $tool is not on PATH" >&2; exit 1; }
@@ -130,14 +114,11 @@ xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' run <"$out/order.txt" | te
 echo "coverage: runs took $((SECONDS - start))s"
 
 errors=0
-reported=$(grep -c -E '^(KNOWN-)?(PASS|FAIL) ' "$out/results.txt" || true)
-failed=$(grep -c '^FAIL ' "$out/results.txt" || true)
-echo "$(grep -c '^KNOWN-' "$out/results.txt" || true) known" \
-  "($(grep -c '^KNOWN-FAIL ' "$out/results.txt" || true) failed," \
-  "$(grep -c '^KNOWN-PASS ' "$out/results.txt" || true) passed)"
-echo "$(grep -c '^PASS ' "$out/results.txt" || true) passed, $failed failed"
-if [[ $reported -ne $selected || $failed -gt 0 ]] || grep -q '^FAIL ' "$out/built.txt"; then
-  echo "error: coverage builds or runs failed ($reported of $selected runs reported)" >&2
+count() { grep -c "$1" "$out/results.txt" || true; }
+echo "$(count ^KNOWN-) known ($(count ^KNOWN-FAIL) failed, $(count ^KNOWN-PASS) passed)"
+echo "$(count '^PASS ') passed, $(count '^FAIL ') failed"
+if [[ $(count .) -ne $selected || $(count '^FAIL ') -gt 0 ]] || grep -q '^FAIL ' "$out/built.txt"; then
+  echo "error: coverage builds or runs failed" >&2
   errors=1
 fi
 
@@ -152,6 +133,5 @@ verilator_coverage --annotate "$out/annotated" "$out/merged.dat" >/dev/null
 echo "coverage: merge took $((SECONDS - start))s"
 
 # Report against the target and the reasons files
-dv/coverage/report.py --data "$out/merged.dat" --info "$out/coverage.info" --target "$target" \
-  --out "$out" || errors=1
+dv/coverage/report.py "$out/merged.dat" "$out/coverage.info" "$target" "$out" || errors=1
 exit $errors
