@@ -30,7 +30,7 @@ include tools/pnr.mk
 include tools/gatesim.mk
 
 .PHONY: help ci lint lint-design lint-checkers lint-common test elab elab-common coverage \
-  formal mutants model synth pnr pnr-unit gatesim clean
+  coverage-and-formal formal mutants model synth pnr pnr-unit gatesim clean
 
 help:
 	@echo "make ci          lint, test, elab, mutants, coverage and formal, as CI runs them"
@@ -46,7 +46,11 @@ help:
 	@echo "make gatesim     smoke test and reset from unknown state on the synthesized netlist"
 	@echo "make model, mutants"
 
-ci: lint test elab mutants coverage formal
+ci: lint test elab mutants coverage-and-formal
+
+# Run the proofs beside coverage, because they leave most cores idle for most of their time
+coverage-and-formal:
+	@$(MAKE) --no-print-directory -j2 --output-sync=line coverage formal
 
 # Lint
 verilator_lint = $(VERILATOR) --lint-only -Wall --assert $(LINT_WAIVERS)
