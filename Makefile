@@ -29,8 +29,8 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/gatesim.mk
 
-.PHONY: help ci lint lint-design lint-checkers lint-common test elab elab-common coverage \
-  coverage-and-formal formal mutants model synth pnr pnr-unit gatesim clean
+.PHONY: help ci ci-test ci-coverage lint lint-design lint-checkers lint-common test elab \
+  elab-common coverage coverage-build formal mutants model synth pnr pnr-unit gatesim clean
 
 help:
 	@echo "make ci          lint, test, elab, mutants, coverage and formal, as CI runs them"
@@ -38,6 +38,7 @@ help:
 	@echo "make test        every test in $(TEST_LIST) (TESTS=regex selects by name)"
 	@echo "make elab        synthesis front end on the whole design"
 	@echo "make coverage    every test under Verilator: line, branch and functional coverage"
+	@echo "make coverage-build   the coverage testbenches alone, as CI builds them beside make test"
 	@echo "make formal      SymbiYosys proofs of formal/*.sby"
 	@echo "make lint-common, make elab-common   the same checks on rtl/common alone"
 	@echo "make synth       synthesis and timing at the slow corner (SYNTH_TOP=unit for one unit)"
@@ -46,10 +47,14 @@ help:
 	@echo "make gatesim     smoke test and reset from unknown state on the synthesized netlist"
 	@echo "make model, mutants"
 
-ci: lint test elab mutants coverage-and-formal
+ci: lint ci-test elab mutants ci-coverage
 
-# Run the proofs beside coverage, because they leave most cores idle for most of their time
-coverage-and-formal:
+# Build the coverage testbenches beside the tests and run the proofs beside coverage, because
+# the builds and the proofs leave most cores idle for much of their time
+ci-test:
+	@$(MAKE) --no-print-directory -j2 --output-sync=line test coverage-build
+
+ci-coverage:
 	@$(MAKE) --no-print-directory -j2 --output-sync=line coverage formal
 
 # Lint
@@ -101,10 +106,16 @@ elab-common:
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 3000
 
+coverage_run = TEST_LIST=$(TEST_LIST) COVERAGE_OUT=$(BUILD)/coverage JOBS=$(JOBS) TESTS='$(TESTS)' \
+  COVERAGE_TIMEOUT=$(COVERAGE_TIMEOUT) COVERAGE_TARGET=$(COVERAGE_TARGET) \
+  TEST_RESULTS=$(BUILD)/tests/results.txt dv/coverage/run.sh
+
 coverage:
-	TEST_LIST=$(TEST_LIST) COVERAGE_OUT=$(BUILD)/coverage JOBS=$(JOBS) TESTS='$(TESTS)' \
-	  COVERAGE_TIMEOUT=$(COVERAGE_TIMEOUT) COVERAGE_TARGET=$(COVERAGE_TARGET) \
-	  TEST_RESULTS=$(BUILD)/tests/results.txt dv/coverage/run.sh
+	$(coverage_run)
+
+# The testbenches alone, which a later make coverage takes as they are unless a source changed
+coverage-build:
+	COVERAGE_BUILD_ONLY=1 $(coverage_run)
 
 # Formal proofs: every task of every formal/*.sby, each within FORMAL_TIMEOUT seconds
 SBY ?= sby

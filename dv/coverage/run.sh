@@ -107,6 +107,10 @@ awk 'NR == FNR { runs[$3]++; next } { print runs[$1] "\t" $0 }' "$out/selected.t
   awk -v jobs="$jobs" '{ $1 = $1 " " (NR == 1 ? jobs : 1); print }' |
   xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'build_one $1' build | tee "$out/built.txt"
 echo "coverage: builds took $((SECONDS - start))s"
+if [[ -n ${COVERAGE_BUILD_ONLY:-} ]]; then
+  ! grep -q '^FAIL ' "$out/built.txt"
+  exit
+fi
 
 # Run every test
 start=$SECONDS
