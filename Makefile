@@ -52,10 +52,10 @@ ci: lint ci-test elab mutants ci-coverage
 # Build the coverage testbenches beside the tests and run the proofs beside coverage, because
 # the builds and the proofs leave most cores idle for much of their time
 ci-test:
-	@$(MAKE) --no-print-directory -j2 --output-sync=line test coverage-build
+	@$(MAKE) --no-print-directory -j2 test coverage-build
 
 ci-coverage:
-	@$(MAKE) --no-print-directory -j2 --output-sync=line coverage formal
+	@$(MAKE) --no-print-directory -j2 coverage formal
 
 # Lint
 verilator_lint = $(VERILATOR) --lint-only -Wall --assert $(LINT_WAIVERS)
