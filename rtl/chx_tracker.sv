@@ -2,7 +2,11 @@
 
 module chx_tracker
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
+    parameter int unsigned EVICT_RESERVE = TRK_EVICT_RESERVE,
+    parameter int unsigned SNOOPS = SNP_ENTRIES
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     output logic         [BANKS-1:0] trk_bank_token_valid_o,
@@ -62,54 +66,54 @@ module chx_tracker
   localparam int unsigned VioSources = 2;
 
   // Entry state, one element an entry
-  logic            [    TRK_ENTRIES-1:0] entry_valid;
-  trk_kind_e       [    TRK_ENTRIES-1:0] entry_kind;
-  line_addr_t      [    TRK_ENTRIES-1:0] entry_line;
-  logic            [    TRK_ENTRIES-1:0] entry_granted;
-  go_state_e       [    TRK_ENTRIES-1:0] entry_grant_state;
-  logic            [    TRK_ENTRIES-1:0] entry_data_here;
-  logic            [    TRK_ENTRIES-1:0] entry_allocated;
-  way_idx_t        [    TRK_ENTRIES-1:0] entry_way;
-  logic            [    TRK_ENTRIES-1:0] entry_vb_valid;
-  vb_idx_t         [    TRK_ENTRIES-1:0] entry_vb_idx;
-  logic            [    TRK_ENTRIES-1:0] entry_writes_waiting;
-  logic            [    TRK_ENTRIES-1:0] entry_writes_single;
-  logic            [    TRK_ENTRIES-1:0] entry_completion_done;
-  logic            [    TRK_ENTRIES-1:0] entry_snoop_queued;
-  logic            [    TRK_ENTRIES-1:0] entry_hold;
-  logic            [    TRK_ENTRIES-1:0] cam_hold                 [BANKS];
-  region_mode_e    [    TRK_ENTRIES-1:0] entry_mode;
-  d2h_req_opcode_e [    TRK_ENTRIES-1:0] entry_opcode;
-  logic            [    TRK_ENTRIES-1:0] entry_request_pending;
-  logic            [    TRK_ENTRIES-1:0] entry_response_wait;
-  logic            [    TRK_ENTRIES-1:0] entry_data_wait;
-  logic            [    TRK_ENTRIES-1:0] entry_write_pull_pending;
-  logic            [    TRK_ENTRIES-1:0] entry_write_pull_error;
-  logic            [    TRK_ENTRIES-1:0] entry_op_ready;
-  logic            [    TRK_ENTRIES-1:0] entry_op_ready_now;
-  trk_op_kind_e    [    TRK_ENTRIES-1:0] entry_op_kind;
-  logic            [    TRK_ENTRIES-1:0] entry_op_from_list;
-  logic            [    TRK_ENTRIES-1:0] entry_op_fill_read;
-  logic            [    TRK_ENTRIES-1:0] entry_data_held;
-  fill_idx_t       [    TRK_ENTRIES-1:0] entry_fill_slot;
-  go_state_e       [    TRK_ENTRIES-1:0] entry_fill_state;
-  op_ref_t         [    TRK_ENTRIES-1:0] entry_primary;
-  op_ref_t         [    TRK_ENTRIES-1:0] entry_head;
-  op_ref_t         [    TRK_ENTRIES-1:0] entry_tail;
-  logic            [    TRK_ENTRIES-1:0] entry_list_empty;
-  logic            [    TRK_ENTRIES-1:0] entry_snoop_data;
-  snp_idx_t        [    TRK_ENTRIES-1:0] entry_snoop_idx;
-  snp_opcode_e     [    TRK_ENTRIES-1:0] entry_snoop_opcode;
-  uqid_t           [    TRK_ENTRIES-1:0] entry_snoop_uqid;
-  go_state_e       [    TRK_ENTRIES-1:0] entry_snoop_state;
-  logic            [    TRK_ENTRIES-1:0] entry_snoop_listed;
-  logic            [    TRK_ENTRIES-1:0] entry_snoop_more;
-  snp_idx_t        [    TRK_ENTRIES-1:0] entry_snoop_tail;
-  list_pos_t       [    TRK_ENTRIES-1:0] entry_snoop_position;
-  logic            [    TRK_ENTRIES-1:0] entry_snoop_fold;
-  logic            [    TRK_ENTRIES-1:0] entry_fill_performed;
-  logic            [    TRK_ENTRIES-1:0] entry_free;
-  logic            [    TRK_ENTRIES-1:0] entry_free_at_done;
+  logic            [    ENTRIES-1:0] entry_valid;
+  trk_kind_e       [    ENTRIES-1:0] entry_kind;
+  line_addr_t      [    ENTRIES-1:0] entry_line;
+  logic            [    ENTRIES-1:0] entry_granted;
+  go_state_e       [    ENTRIES-1:0] entry_grant_state;
+  logic            [    ENTRIES-1:0] entry_data_here;
+  logic            [    ENTRIES-1:0] entry_allocated;
+  way_idx_t        [    ENTRIES-1:0] entry_way;
+  logic            [    ENTRIES-1:0] entry_vb_valid;
+  vb_idx_t         [    ENTRIES-1:0] entry_vb_idx;
+  logic            [    ENTRIES-1:0] entry_writes_waiting;
+  logic            [    ENTRIES-1:0] entry_writes_single;
+  logic            [    ENTRIES-1:0] entry_completion_done;
+  logic            [    ENTRIES-1:0] entry_snoop_queued;
+  logic            [    ENTRIES-1:0] entry_hold;
+  logic            [    ENTRIES-1:0] cam_hold                 [BANKS];
+  region_mode_e    [    ENTRIES-1:0] entry_mode;
+  d2h_req_opcode_e [    ENTRIES-1:0] entry_opcode;
+  logic            [    ENTRIES-1:0] entry_request_pending;
+  logic            [    ENTRIES-1:0] entry_response_wait;
+  logic            [    ENTRIES-1:0] entry_data_wait;
+  logic            [    ENTRIES-1:0] entry_write_pull_pending;
+  logic            [    ENTRIES-1:0] entry_write_pull_error;
+  logic            [    ENTRIES-1:0] entry_op_ready;
+  logic            [    ENTRIES-1:0] entry_op_ready_now;
+  trk_op_kind_e    [    ENTRIES-1:0] entry_op_kind;
+  logic            [    ENTRIES-1:0] entry_op_from_list;
+  logic            [    ENTRIES-1:0] entry_op_fill_read;
+  logic            [    ENTRIES-1:0] entry_data_held;
+  fill_idx_t       [    ENTRIES-1:0] entry_fill_slot;
+  go_state_e       [    ENTRIES-1:0] entry_fill_state;
+  op_ref_t         [    ENTRIES-1:0] entry_primary;
+  op_ref_t         [    ENTRIES-1:0] entry_head;
+  op_ref_t         [    ENTRIES-1:0] entry_tail;
+  logic            [    ENTRIES-1:0] entry_list_empty;
+  logic            [    ENTRIES-1:0] entry_snoop_data;
+  snp_idx_t        [    ENTRIES-1:0] entry_snoop_idx;
+  snp_opcode_e     [    ENTRIES-1:0] entry_snoop_opcode;
+  uqid_t           [    ENTRIES-1:0] entry_snoop_uqid;
+  go_state_e       [    ENTRIES-1:0] entry_snoop_state;
+  logic            [    ENTRIES-1:0] entry_snoop_listed;
+  logic            [    ENTRIES-1:0] entry_snoop_more;
+  snp_idx_t        [    ENTRIES-1:0] entry_snoop_tail;
+  list_pos_t       [    ENTRIES-1:0] entry_snoop_position;
+  logic            [    ENTRIES-1:0] entry_snoop_fold;
+  logic            [    ENTRIES-1:0] entry_fill_performed;
+  logic            [    ENTRIES-1:0] entry_free;
+  logic            [    ENTRIES-1:0] entry_free_at_done;
 
   // Requests created by this cycle's results
   logic            [          BANKS-1:0] new_request_valid;
@@ -122,8 +126,8 @@ module chx_tracker
   trk_idx_t        [          BANKS-1:0] snoop_reload_entry;
 
   // Token bookkeeping
-  logic            [    TRK_ENTRIES-1:0] entry_settle;
-  logic            [    TRK_ENTRIES-1:0] entry_release;
+  logic            [    ENTRIES-1:0] entry_settle;
+  logic            [    ENTRIES-1:0] entry_release;
 
   // Issue, one a bank
   logic            [          BANKS-1:0] issue_fill_want;
@@ -138,8 +142,8 @@ module chx_tracker
   trk_op_kind_e    [          BANKS-1:0] issue_apply_kind;
   logic            [          BANKS-1:0] issue_apply_from_list;
   op_ref_t         [          BANKS-1:0] issue_apply_next;
-  logic            [    TRK_ENTRIES-1:0] bank_ready               [BANKS];
-  logic            [    TRK_ENTRIES-1:0] bank_ready_now           [BANKS];
+  logic            [    ENTRIES-1:0] bank_ready               [BANKS];
+  logic            [    ENTRIES-1:0] bank_ready_now           [BANKS];
   logic            [          BANKS-1:0] direct_valid;
   trk_idx_t        [          BANKS-1:0] direct_idx;
   logic                                  fill_priority_q;
@@ -185,7 +189,7 @@ module chx_tracker
   violation_t      [     VioSources-1:0] vio_sources;
 
   // Entries
-  for (genvar entry = 0; entry < TRK_ENTRIES; entry++) begin : g_entry
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     logic [BANKS-1:0] request_hit;
     logic [BANKS-1:0] wait_hit;
     logic [BANKS-1:0] evict_hit;
@@ -274,7 +278,9 @@ module chx_tracker
     assign entry_settle[entry]  = (|request_hit) || (|wait_hit) || (|evict_hit);
     assign entry_release[entry] = |release_hit;
 
-    chx_tracker_entry u_entry (
+    chx_tracker_entry #(
+        .SNOOPS(SNOOPS)
+    ) u_entry (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .request_i(|request_hit),
@@ -378,7 +384,10 @@ module chx_tracker
   end
 
   // Entry offers
-  chx_tracker_tokens u_tokens (
+  chx_tracker_tokens #(
+      .ENTRIES      (ENTRIES),
+      .EVICT_RESERVE(EVICT_RESERVE)
+  ) u_tokens (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
       .entry_valid_i               (entry_valid),
@@ -396,7 +405,8 @@ module chx_tracker
   // Lookups and tracker operations, one set a bank
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     chx_tracker_cam #(
-        .BANK(bank)
+        .ENTRIES(ENTRIES),
+        .BANK   (bank)
     ) u_cam (
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
@@ -423,7 +433,7 @@ module chx_tracker
     );
 
     always_comb begin
-      for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         bank_ready[bank][entry] = entry_op_ready[entry] &&
             (line_bank(entry_line[entry]) == 1'(bank));
         bank_ready_now[bank][entry] = entry_op_ready_now[entry] &&
@@ -448,7 +458,9 @@ module chx_tracker
     assign issue_fill_grant[bank] = issue_fill_want[bank] &&
         ((fill_priority_q == 1'(bank)) || !issue_fill_want[BANKS-1-bank]);
 
-    chx_tracker_issue u_issue (
+    chx_tracker_issue #(
+        .ENTRIES(ENTRIES)
+    ) u_issue (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .ready_i          (bank_ready[bank]),
@@ -524,7 +536,9 @@ module chx_tracker
   end
 
   // Deferred snoop lists
-  chx_tracker_snoop_list u_snoop_list (
+  chx_tracker_snoop_list #(
+      .ENTRIES(ENTRIES)
+  ) u_snoop_list (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .result_i               (bank_trk_result_i),
@@ -563,7 +577,9 @@ module chx_tracker
   end
 
   // Host requests and answers
-  chx_tracker_host u_host (
+  chx_tracker_host #(
+      .ENTRIES(ENTRIES)
+  ) u_host (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .entry_valid_i             (entry_valid),
@@ -683,7 +699,9 @@ module chx_tracker
   end
 
   // Drain and eviction status
-  chx_tracker_drain u_drain (
+  chx_tracker_drain #(
+      .ENTRIES(ENTRIES)
+  ) u_drain (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .ctl_trk_drain_active_i(ctl_trk_drain_active_i),

@@ -3,6 +3,7 @@
 module chx_tracker_cam
   import chx_pkg::*;
 #(
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
     parameter int unsigned BANK = 0
 ) (
     input logic clk_i,
@@ -17,32 +18,32 @@ module chx_tracker_cam
     input rsv_trk_t result_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic         [TRK_ENTRIES-1:0] entry_valid_i,
-    input line_addr_t   [TRK_ENTRIES-1:0] entry_line_i,
-    input trk_kind_e    [TRK_ENTRIES-1:0] entry_kind_i,
-    input logic         [TRK_ENTRIES-1:0] entry_granted_i,
-    input go_state_e    [TRK_ENTRIES-1:0] entry_grant_state_i,
-    input logic         [TRK_ENTRIES-1:0] entry_data_here_i,
-    input logic         [TRK_ENTRIES-1:0] entry_allocated_i,
-    input way_idx_t     [TRK_ENTRIES-1:0] entry_way_i,
-    input logic         [TRK_ENTRIES-1:0] entry_vb_valid_i,
-    input vb_idx_t      [TRK_ENTRIES-1:0] entry_vb_idx_i,
-    input logic         [TRK_ENTRIES-1:0] entry_writes_waiting_i,
-    input logic         [TRK_ENTRIES-1:0] entry_writes_single_i,
-    input logic         [TRK_ENTRIES-1:0] entry_completion_done_i,
-    input logic         [TRK_ENTRIES-1:0] entry_snoop_queued_i,
-    input region_mode_e [TRK_ENTRIES-1:0] entry_mode_i,
+    input logic         [ENTRIES-1:0] entry_valid_i,
+    input line_addr_t   [ENTRIES-1:0] entry_line_i,
+    input trk_kind_e    [ENTRIES-1:0] entry_kind_i,
+    input logic         [ENTRIES-1:0] entry_granted_i,
+    input go_state_e    [ENTRIES-1:0] entry_grant_state_i,
+    input logic         [ENTRIES-1:0] entry_data_here_i,
+    input logic         [ENTRIES-1:0] entry_allocated_i,
+    input way_idx_t     [ENTRIES-1:0] entry_way_i,
+    input logic         [ENTRIES-1:0] entry_vb_valid_i,
+    input vb_idx_t      [ENTRIES-1:0] entry_vb_idx_i,
+    input logic         [ENTRIES-1:0] entry_writes_waiting_i,
+    input logic         [ENTRIES-1:0] entry_writes_single_i,
+    input logic         [ENTRIES-1:0] entry_completion_done_i,
+    input logic         [ENTRIES-1:0] entry_snoop_queued_i,
+    input region_mode_e [ENTRIES-1:0] entry_mode_i,
 
     output trk_match_t match_o,
-    output logic [TRK_ENTRIES-1:0] hold_o
+    output logic [ENTRIES-1:0] hold_o
 );
 
-  logic [TRK_ENTRIES-1:0] match_s2;
-  logic [TRK_ENTRIES-1:0] match_q3;
+  logic [ENTRIES-1:0] match_s2;
+  logic [ENTRIES-1:0] match_q3;
   logic [WAYS-1:0] locked_s2;
   logic [WAYS-1:0] locked_q3;
   logic lookup_valid_q3;
-  logic [TRK_ENTRIES-1:0] hit_vector;
+  logic [ENTRIES-1:0] hit_vector;
   logic request_s2;
   logic wait_s2;
   logic evict_s2;
@@ -53,7 +54,7 @@ module chx_tracker_cam
   assign evict_s2 = result_i.evict_valid && (result_i.evict_line == lookup_line_i);
 
   always_comb begin
-    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       match_s2[entry] = lookup_valid_i && ((entry_valid_i[entry] &&
           (entry_line_i[entry] == lookup_line_i)) ||
           (request_s2 && (result_i.request_idx == trk_idx_t'(entry))) ||
@@ -65,7 +66,7 @@ module chx_tracker_cam
   // Collect the ways of the lookup's set held by live entries
   always_comb begin
     locked_s2 = '0;
-    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (lookup_valid_i && entry_valid_i[entry] && entry_allocated_i[entry] && (line_bank(
               entry_line_i[entry]
           ) == 1'(BANK)) && (line_bank_set(
@@ -100,7 +101,7 @@ module chx_tracker_cam
   always_comb begin
     match_o = '0;
     match_o.hit = lookup_valid_q3 && (|hit_vector);
-    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (hit_vector[entry]) begin
         match_o.idx = match_o.idx | trk_idx_t'(entry);
         match_o.kind = trk_kind_e'(match_o.kind | entry_kind_i[entry]);

@@ -2,15 +2,17 @@
 
 module chx_tracker_drain
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic ctl_trk_drain_active_i,
 
-    input logic       [TRK_ENTRIES-1:0] entry_valid_i,
-    input trk_kind_e  [TRK_ENTRIES-1:0] entry_kind_i,
-    input line_addr_t [TRK_ENTRIES-1:0] entry_line_i,
+    input logic       [ENTRIES-1:0] entry_valid_i,
+    input trk_kind_e  [ENTRIES-1:0] entry_kind_i,
+    input line_addr_t [ENTRIES-1:0] entry_line_i,
 
     input logic       [BANKS-1:0] settle_valid_i,
     input line_addr_t [BANKS-1:0] settle_line_i,
@@ -20,9 +22,9 @@ module chx_tracker_drain
     output logic              trk_ctl_evict_busy_o
 );
 
-  localparam int unsigned Lanes = 8;
-  localparam int unsigned Groups = TRK_ENTRIES / Lanes;
-  localparam int unsigned GroupWidth = $clog2(Groups);
+  localparam int unsigned Lanes = (ENTRIES < 8) ? ENTRIES : 8;
+  localparam int unsigned Groups = ENTRIES / Lanes;
+  localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
 
   // The check sweeps the entries eight a cycle. An entry that starts while the sweep is past
   // it is caught when it starts, so the flag is never low while such an entry lives.
@@ -34,7 +36,7 @@ module chx_tracker_drain
   logic sweep_end;
   logic [1:0] sweeps_q;
   logic evict_busy_q;
-  logic [TRK_ENTRIES-1:0] evict_live;
+  logic [ENTRIES-1:0] evict_live;
 
   function automatic logic in_either(input line_addr_t line, input line_range_t [1:0] ranges);
     return in_range(line, ranges[0]) || in_range(line, ranges[1]);
@@ -60,7 +62,7 @@ module chx_tracker_drain
       found_q <= 1'b0;
       busy_q  <= 1'b1;
     end else begin
-      group_q <= group_q + 1'b1;
+      group_q <= sweep_end ? '0 : group_q + 1'b1;
       if (sweep_end) begin
         busy_q  <= found_q || (|lane_hit) || (|settle_hit);
         found_q <= 1'b0;
@@ -85,7 +87,7 @@ module chx_tracker_drain
 
   // Evictions still waiting for the host
   always_comb begin
-    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       evict_live[entry] = entry_valid_i[entry] && (entry_kind_i[entry] == TRK_EVICT);
     end
   end

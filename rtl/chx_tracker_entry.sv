@@ -2,7 +2,9 @@
 
 module chx_tracker_entry
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned SNOOPS = SNP_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -121,7 +123,7 @@ module chx_tracker_entry
 );
 
   localparam int unsigned WriteCountWidth = 7;
-  localparam int unsigned SnoopCountWidth = $clog2(SNP_ENTRIES + 1);
+  localparam int unsigned SnoopCountWidth = $clog2(SNOOPS + 1);
 
   typedef list_pos_t list_count_t;
   typedef logic [SnoopCountWidth-1:0] snoop_count_t;

@@ -2,23 +2,25 @@
 
 module chx_tracker_host
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Entry state
-    input logic            [TRK_ENTRIES-1:0] entry_valid_i,
-    input trk_kind_e       [TRK_ENTRIES-1:0] entry_kind_i,
-    input line_addr_t      [TRK_ENTRIES-1:0] entry_line_i,
-    input d2h_req_opcode_e [TRK_ENTRIES-1:0] entry_opcode_i,
-    input logic            [TRK_ENTRIES-1:0] entry_request_pending_i,
-    input logic            [TRK_ENTRIES-1:0] entry_response_wait_i,
-    input logic            [TRK_ENTRIES-1:0] entry_data_wait_i,
-    input logic            [TRK_ENTRIES-1:0] entry_vb_valid_i,
-    input vb_idx_t         [TRK_ENTRIES-1:0] entry_vb_idx_i,
-    input logic            [TRK_ENTRIES-1:0] entry_write_pull_pending_i,
-    input logic            [TRK_ENTRIES-1:0] entry_write_pull_error_i,
-    input op_ref_t         [TRK_ENTRIES-1:0] entry_primary_i,
+    input logic            [ENTRIES-1:0] entry_valid_i,
+    input trk_kind_e       [ENTRIES-1:0] entry_kind_i,
+    input line_addr_t      [ENTRIES-1:0] entry_line_i,
+    input d2h_req_opcode_e [ENTRIES-1:0] entry_opcode_i,
+    input logic            [ENTRIES-1:0] entry_request_pending_i,
+    input logic            [ENTRIES-1:0] entry_response_wait_i,
+    input logic            [ENTRIES-1:0] entry_data_wait_i,
+    input logic            [ENTRIES-1:0] entry_vb_valid_i,
+    input vb_idx_t         [ENTRIES-1:0] entry_vb_idx_i,
+    input logic            [ENTRIES-1:0] entry_write_pull_pending_i,
+    input logic            [ENTRIES-1:0] entry_write_pull_error_i,
+    input op_ref_t         [ENTRIES-1:0] entry_primary_i,
 
     // Requests the resolve results create in this cycle
     input logic       [BANKS-1:0] new_request_valid_i,
@@ -82,8 +84,8 @@ module chx_tracker_host
 
   // Only the index of the arbiter result is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TRK_ENTRIES-1:0] request_grant;
-  logic [TRK_ENTRIES-1:0] pull_grant;
+  logic [ENTRIES-1:0] request_grant;
+  logic [ENTRIES-1:0] pull_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic request_pick_valid;
   trk_idx_t request_pick_idx;
@@ -221,7 +223,7 @@ module chx_tracker_host
 
   // Send host requests one a cycle, round robin over the entries
   chx_rr_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_request_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -270,7 +272,7 @@ module chx_tracker_host
 
   // Pull uncached write data, round robin over the entries
   chx_rr_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_pull_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -2,33 +2,35 @@
 
 module chx_tracker_issue
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Entries of this bank with an operation to send
-    input logic         [TRK_ENTRIES-1:0] ready_i,
-    input trk_op_kind_e [TRK_ENTRIES-1:0] kind_i,
-    input logic         [TRK_ENTRIES-1:0] from_list_i,
-    input logic         [TRK_ENTRIES-1:0] fill_read_i,
+    input logic         [ENTRIES-1:0] ready_i,
+    input trk_op_kind_e [ENTRIES-1:0] kind_i,
+    input logic         [ENTRIES-1:0] from_list_i,
+    input logic         [ENTRIES-1:0] fill_read_i,
 
     // Entry fields read when the operation is built
-    input fill_idx_t    [TRK_ENTRIES-1:0] fill_slot_i,
-    input logic         [TRK_ENTRIES-1:0] data_held_i,
-    input line_addr_t   [TRK_ENTRIES-1:0] line_i,
-    input logic         [TRK_ENTRIES-1:0] allocated_i,
-    input way_idx_t     [TRK_ENTRIES-1:0] way_i,
-    input go_state_e    [TRK_ENTRIES-1:0] fill_state_i,
-    input op_ref_t      [TRK_ENTRIES-1:0] primary_i,
-    input op_ref_t      [TRK_ENTRIES-1:0] head_i,
-    input op_ref_t      [TRK_ENTRIES-1:0] tail_i,
-    input logic         [TRK_ENTRIES-1:0] list_empty_i,
-    input region_mode_e [TRK_ENTRIES-1:0] mode_i,
-    input logic         [TRK_ENTRIES-1:0] snoop_data_i,
-    input snp_idx_t     [TRK_ENTRIES-1:0] snoop_idx_i,
-    input snp_opcode_e  [TRK_ENTRIES-1:0] snoop_opcode_i,
-    input uqid_t        [TRK_ENTRIES-1:0] snoop_uqid_i,
-    input go_state_e    [TRK_ENTRIES-1:0] snoop_state_i,
+    input fill_idx_t    [ENTRIES-1:0] fill_slot_i,
+    input logic         [ENTRIES-1:0] data_held_i,
+    input line_addr_t   [ENTRIES-1:0] line_i,
+    input logic         [ENTRIES-1:0] allocated_i,
+    input way_idx_t     [ENTRIES-1:0] way_i,
+    input go_state_e    [ENTRIES-1:0] fill_state_i,
+    input op_ref_t      [ENTRIES-1:0] primary_i,
+    input op_ref_t      [ENTRIES-1:0] head_i,
+    input op_ref_t      [ENTRIES-1:0] tail_i,
+    input logic         [ENTRIES-1:0] list_empty_i,
+    input region_mode_e [ENTRIES-1:0] mode_i,
+    input logic         [ENTRIES-1:0] snoop_data_i,
+    input snp_idx_t     [ENTRIES-1:0] snoop_idx_i,
+    input snp_opcode_e  [ENTRIES-1:0] snoop_opcode_i,
+    input uqid_t        [ENTRIES-1:0] snoop_uqid_i,
+    input go_state_e    [ENTRIES-1:0] snoop_state_i,
 
     // A lost shared copy in this cycle's results, which may be for an upgrade about to be picked
     input logic lost_any_i,
@@ -69,14 +71,14 @@ module chx_tracker_issue
   localparam int unsigned OpCountWidth = $clog2(OpDepth + 1);
   localparam int unsigned NodeCount = 2 ** $bits(op_ref_t);
 
-  logic [TRK_ENTRIES-1:0] grant_onehot;
-  logic [TRK_ENTRIES-1:0] request;
+  logic [ENTRIES-1:0] grant_onehot;
+  logic [ENTRIES-1:0] request;
   logic grant_valid;
   trk_idx_t grant_idx;
   logic pick_valid;
   logic pick_direct;
   trk_idx_t pick_idx;
-  logic [TRK_ENTRIES-1:0] pick_onehot;
+  logic [ENTRIES-1:0] pick_onehot;
   trk_op_kind_e pick_kind;
   logic pick_from_list;
   logic room;
@@ -89,7 +91,7 @@ module chx_tracker_issue
 
   // Pick of the previous cycle, applied to its entry in this one
   logic apply_valid_q;
-  logic [TRK_ENTRIES-1:0] apply_onehot_q;
+  logic [ENTRIES-1:0] apply_onehot_q;
   logic apply_fill_q;
   trk_idx_t apply_idx_q;
   trk_op_kind_e apply_kind_q;
@@ -117,7 +119,7 @@ module chx_tracker_issue
   assign request = ready_i & ~apply_onehot_q;
 
   chx_rr_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -2,7 +2,9 @@
 
 module chx_tracker_snoop_list
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -13,14 +15,14 @@ module chx_tracker_snoop_list
     input trk_op_kind_e [BANKS-1:0] apply_kind_i,
 
     // Entry status
-    input snp_idx_t  [TRK_ENTRIES-1:0] entry_head_idx_i,
-    input logic      [TRK_ENTRIES-1:0] entry_listed_i,
-    input logic      [TRK_ENTRIES-1:0] entry_more_i,
-    input snp_idx_t  [TRK_ENTRIES-1:0] entry_tail_i,
-    input list_pos_t [TRK_ENTRIES-1:0] entry_position_i,
-    input logic      [TRK_ENTRIES-1:0] entry_fold_i,
-    input go_state_e [TRK_ENTRIES-1:0] entry_state_i,
-    input logic      [TRK_ENTRIES-1:0] entry_fill_performed_i,
+    input snp_idx_t  [ENTRIES-1:0] entry_head_idx_i,
+    input logic      [ENTRIES-1:0] entry_listed_i,
+    input logic      [ENTRIES-1:0] entry_more_i,
+    input snp_idx_t  [ENTRIES-1:0] entry_tail_i,
+    input list_pos_t [ENTRIES-1:0] entry_position_i,
+    input logic      [ENTRIES-1:0] entry_fold_i,
+    input go_state_e [ENTRIES-1:0] entry_state_i,
+    input logic      [ENTRIES-1:0] entry_fill_performed_i,
 
     // Head loads, one a bank
     output logic     [BANKS-1:0] reload_valid_o,

@@ -2,14 +2,17 @@
 
 module chx_tracker_tokens
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
+    parameter int unsigned EVICT_RESERVE = TRK_EVICT_RESERVE
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [TRK_ENTRIES-1:0] entry_valid_i,
-    input logic [TRK_ENTRIES-1:0] entry_settle_i,
-    input logic [TRK_ENTRIES-1:0] entry_release_i,
-    input logic [TRK_ENTRIES-1:0] entry_free_i,
+    input logic [ENTRIES-1:0] entry_valid_i,
+    input logic [ENTRIES-1:0] entry_settle_i,
+    input logic [ENTRIES-1:0] entry_release_i,
+    input logic [ENTRIES-1:0] entry_free_i,
 
     output logic     [BANKS-1:0] trk_bank_token_valid_o,
     output trk_idx_t [BANKS-1:0] trk_bank_token_idx_o,
@@ -19,11 +22,11 @@ module chx_tracker_tokens
     input  logic     [BANKS-1:0] bank_trk_evict_token_take_i
 );
 
-  localparam int unsigned Half = TRK_ENTRIES / 2;
-  localparam int unsigned HalfIdxWidth = TRK_IDX_W - 1;
+  localparam int unsigned Half = ENTRIES / 2;
+  localparam int unsigned HalfIdxWidth = $clog2(ENTRIES) - 1;
   localparam int unsigned Offers = 2 * BANKS;
   localparam int unsigned Candidates = 4;
-  localparam int unsigned CountWidth = TRK_IDX_W + 1;
+  localparam int unsigned CountWidth = $clog2(ENTRIES) + 1;
 
   typedef logic [CountWidth-1:0] free_count_t;
 
@@ -33,12 +36,12 @@ module chx_tracker_tokens
   logic [Offers-1:0] offer_valid_d;
   trk_idx_t [Offers-1:0] offer_idx_d;
   logic [Offers-1:0] offer_take;
-  logic [TRK_ENTRIES-1:0] offered;
-  logic [TRK_ENTRIES-1:0] reserved_q;
-  logic [TRK_ENTRIES-1:0] reserved_d;
-  logic [TRK_ENTRIES-1:0] taken;
-  logic [TRK_ENTRIES-1:0] free_vector;
-  logic [TRK_ENTRIES-1:0] candidate_vector;
+  logic [ENTRIES-1:0] offered;
+  logic [ENTRIES-1:0] reserved_q;
+  logic [ENTRIES-1:0] reserved_d;
+  logic [ENTRIES-1:0] taken;
+  logic [ENTRIES-1:0] free_vector;
+  logic [ENTRIES-1:0] candidate_vector;
   logic freeing;
   free_count_t free_count_q;
   free_count_t free_count_d;
@@ -92,7 +95,7 @@ module chx_tracker_tokens
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < Half; bit_index++) begin
       lower_reversed[bit_index] = candidate_vector[Half-1-bit_index];
-      upper_reversed[bit_index] = candidate_vector[TRK_ENTRIES-1-bit_index];
+      upper_reversed[bit_index] = candidate_vector[ENTRIES-1-bit_index];
     end
   end
 
@@ -117,7 +120,7 @@ module chx_tracker_tokens
   chx_find_first #(
       .N(Half)
   ) u_upper_low (
-      .in_i    (candidate_vector[TRK_ENTRIES-1:Half]),
+      .in_i    (candidate_vector[ENTRIES-1:Half]),
       .found_o (upper_low_found),
       .index_o (upper_low_index),
       .onehot_o(candidate_onehot[2])
@@ -133,10 +136,10 @@ module chx_tracker_tokens
   );
 
   always_comb begin
-    candidate_idx[0]   = {1'b0, low_index};
-    candidate_idx[1]   = {1'b1, upper_low_index};
-    candidate_idx[2]   = {1'b0, ~high_index_reversed};
-    candidate_idx[3]   = {1'b1, ~upper_high_index_reversed};
+    candidate_idx[0]   = trk_idx_t'({1'b0, low_index});
+    candidate_idx[1]   = trk_idx_t'({1'b1, upper_low_index});
+    candidate_idx[2]   = trk_idx_t'({1'b0, ~high_index_reversed});
+    candidate_idx[3]   = trk_idx_t'({1'b1, ~upper_high_index_reversed});
     candidate_valid[0] = low_found;
     candidate_valid[1] = upper_low_found;
     candidate_valid[2] = high_found && (candidate_idx[2] != candidate_idx[0]);
@@ -163,7 +166,7 @@ module chx_tracker_tokens
       automatic int unsigned offer = (step + BANKS) % Offers;
       automatic
       logic
-      reserve_ok = (offer >= BANKS) || (free_estimate > free_count_t'(TRK_EVICT_RESERVE + used));
+      reserve_ok = (offer >= BANKS) || (free_estimate > free_count_t'(EVICT_RESERVE + used));
       if (!offer_valid_d[offer] && reserve_ok) begin
         for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
           if (remaining[candidate] && !offer_valid_d[offer]) begin
@@ -181,7 +184,7 @@ module chx_tracker_tokens
   // Count the free entries for the reserve rule
   always_comb begin
     free_count_d = '0;
-    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       free_count_d = free_count_d + free_count_t'(free_vector[entry]);
     end
   end

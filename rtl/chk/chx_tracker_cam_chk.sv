@@ -2,12 +2,14 @@
 
 module chx_tracker_cam_chk
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic                   clk_i,
     input logic                   rst_ni,
-    input logic [TRK_ENTRIES-1:0] match_s2,
-    input logic [TRK_ENTRIES-1:0] match_q3,
-    input logic [TRK_ENTRIES-1:0] hit_vector
+    input logic [ENTRIES-1:0] match_s2,
+    input logic [ENTRIES-1:0] match_q3,
+    input logic [ENTRIES-1:0] hit_vector
 );
 
   default clocking @(posedge clk_i);
@@ -29,7 +31,9 @@ module chx_tracker_cam_chk
 
 endmodule
 
-bind chx_tracker_cam chx_tracker_cam_chk u_chx_tracker_cam_chk (
+bind chx_tracker_cam chx_tracker_cam_chk #(
+    .ENTRIES(ENTRIES)
+) u_chx_tracker_cam_chk (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .match_s2  (match_s2),

@@ -2,7 +2,9 @@
 
 module chx_tracker_chk
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic       [      BANKS-1:0] trk_bank_token_valid_o,
@@ -25,7 +27,7 @@ module chx_tracker_chk
     input logic                         axi_trk_pull_ready_i,
     input logic                         hif_trk_rsp_valid_i,
     input logic                         trk_snp_grant_valid_o,
-    input logic       [TRK_ENTRIES-1:0] entry_valid,
+    input logic       [ENTRIES-1:0] entry_valid,
     input logic       [      BANKS-1:0] issue_fill_read_valid
 );
 
@@ -153,7 +155,9 @@ module chx_tracker_chk
 
 endmodule
 
-bind chx_tracker chx_tracker_chk u_chx_tracker_chk (
+bind chx_tracker chx_tracker_chk #(
+    .ENTRIES(ENTRIES)
+) u_chx_tracker_chk (
     .clk_i                       (clk_i),
     .rst_ni                      (rst_ni),
     .trk_bank_token_valid_o      (trk_bank_token_valid_o),

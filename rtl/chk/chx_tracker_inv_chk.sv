@@ -2,14 +2,16 @@
 
 module chx_tracker_inv_chk
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
-    input logic       [TRK_ENTRIES-1:0] entry_valid,
-    input trk_kind_e  [TRK_ENTRIES-1:0] entry_kind,
-    input line_addr_t [TRK_ENTRIES-1:0] entry_line,
-    input logic       [TRK_ENTRIES-1:0] entry_response_wait,
-    input logic       [TRK_ENTRIES-1:0] entry_data_wait,
+    input logic       [ENTRIES-1:0] entry_valid,
+    input trk_kind_e  [ENTRIES-1:0] entry_kind,
+    input line_addr_t [ENTRIES-1:0] entry_line,
+    input logic       [ENTRIES-1:0] entry_response_wait,
+    input logic       [ENTRIES-1:0] entry_data_wait,
     input logic                         hif_trk_rsp_valid_i,
     input h2d_rsp_t                     hif_trk_rsp_i,
     input logic                         hif_trk_data_valid_i,
@@ -22,19 +24,19 @@ module chx_tracker_inv_chk
     input logic                         data_drop
 );
 
-  logic [TRK_ENTRIES-1:0] request_entry;
-  logic [TRK_ENTRIES-1:0] evict_entry;
-  logic [TRK_ENTRIES-1:0] request_entry_q;
-  logic [TRK_ENTRIES-1:0] evict_entry_q;
-  logic [TRK_ENTRIES-1:0] new_request;
-  logic [TRK_ENTRIES-1:0] new_evict;
+  logic [ENTRIES-1:0] request_entry;
+  logic [ENTRIES-1:0] evict_entry;
+  logic [ENTRIES-1:0] request_entry_q;
+  logic [ENTRIES-1:0] evict_entry_q;
+  logic [ENTRIES-1:0] new_request;
+  logic [ENTRIES-1:0] new_evict;
   logic                   answer_live;
   logic                   answer_applied;
   logic                   data_live;
 
   // Entries holding a host request, and evictions
   always_comb begin
-    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       request_entry[entry] = entry_valid[entry] && entry_kind[entry] inside {TRK_READ, TRK_OWN,
           TRK_UPGRADE, TRK_WRINV};
       evict_entry[entry] = entry_valid[entry] && entry_kind[entry] == TRK_EVICT;
@@ -55,11 +57,11 @@ module chx_tracker_inv_chk
   assign new_evict   = evict_entry & ~evict_entry_q;
 
   // Count the entries of a class that hold a line
-  function automatic int unsigned holders(input logic [TRK_ENTRIES-1:0] members,
+  function automatic int unsigned holders(input logic [ENTRIES-1:0] members,
                                           input line_addr_t line);
     int unsigned count;
     count = 0;
-    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (members[entry] && entry_line[entry] == line) begin
         count++;
       end
@@ -78,7 +80,7 @@ module chx_tracker_inv_chk
   default disable iff (!rst_ni);
 
   // At most one live request entry and one eviction entry a line
-  for (genvar entry = 0; entry < TRK_ENTRIES; entry++) begin : gen_entry
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
     a_one_request_a_line :
     assert property (new_request[entry] |-> holders(request_entry, entry_line[entry]) == 1);
 
@@ -114,7 +116,9 @@ module chx_tracker_inv_chk
 
 endmodule
 
-bind chx_tracker chx_tracker_inv_chk u_chx_tracker_inv_chk (
+bind chx_tracker chx_tracker_inv_chk #(
+    .ENTRIES(ENTRIES)
+) u_chx_tracker_inv_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .entry_valid         (entry_valid),

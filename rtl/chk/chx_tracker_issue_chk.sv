@@ -2,7 +2,9 @@
 
 module chx_tracker_issue_chk
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic push_valid,
@@ -14,7 +16,7 @@ module chx_tracker_issue_chk
     input logic fill_grant_i,
     input logic fill_want_o,
     input logic pick_direct,
-    input logic [TRK_ENTRIES-1:0] apply_onehot_q,
+    input logic [ENTRIES-1:0] apply_onehot_q,
     input trk_idx_t direct_idx_i
 );
 
@@ -49,7 +51,9 @@ module chx_tracker_issue_chk
 
 endmodule
 
-bind chx_tracker_issue chx_tracker_issue_chk u_chx_tracker_issue_chk (
+bind chx_tracker_issue chx_tracker_issue_chk #(
+    .ENTRIES(ENTRIES)
+) u_chx_tracker_issue_chk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .push_valid       (push_valid),

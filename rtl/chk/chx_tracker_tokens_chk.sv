@@ -2,19 +2,22 @@
 
 module chx_tracker_tokens_chk
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
+    parameter int unsigned EVICT_RESERVE = TRK_EVICT_RESERVE
+) (
     input logic                   clk_i,
     input logic                   rst_ni,
-    input logic [TRK_ENTRIES-1:0] free_vector,
+    input logic [ENTRIES-1:0] free_vector,
     input logic [            3:0] offer_valid_q,
     input logic [            3:0] offer_valid_d,
     input logic [            3:0] offer_take,
     input logic [            2:0] filled_d,
-    input logic [TRK_ENTRIES-1:0] reserved_q,
-    input logic [TRK_ENTRIES-1:0] entry_valid_i
+    input logic [ENTRIES-1:0] reserved_q,
+    input logic [ENTRIES-1:0] entry_valid_i
 );
 
-  localparam int unsigned CountWidth = TRK_IDX_W + 1;
+  localparam int unsigned CountWidth = $clog2(ENTRIES) + 1;
 
   logic reserved_refill;
   logic running_q;
@@ -40,10 +43,10 @@ module chx_tracker_tokens_chk
   // A reserved offer leaves at least the eviction reserve free in the cycle it is seen
   a_reserve_rule :
   assert property (reserved_refill |->
-                   (free_count - CountWidth'(filled_d)) >= CountWidth'(TRK_EVICT_RESERVE));
+                   (free_count - CountWidth'(filled_d)) >= CountWidth'(EVICT_RESERVE));
   c_reserve_edge :
   cover property (reserved_refill &&
-                  ((free_count - CountWidth'(filled_d)) == CountWidth'(TRK_EVICT_RESERVE)));
+                  ((free_count - CountWidth'(filled_d)) == CountWidth'(EVICT_RESERVE)));
 
   // Eviction offers go on while any entry is free
   a_evict_offered :
@@ -60,7 +63,10 @@ module chx_tracker_tokens_chk
 
 endmodule
 
-bind chx_tracker_tokens chx_tracker_tokens_chk u_chx_tracker_tokens_chk (
+bind chx_tracker_tokens chx_tracker_tokens_chk #(
+    .ENTRIES      (ENTRIES),
+    .EVICT_RESERVE(EVICT_RESERVE)
+) u_chx_tracker_tokens_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .free_vector  (candidate_vector),
