@@ -42,8 +42,9 @@ Geometry
      - 4 a bank, selected by address bits 8:7; row word address is
        ``{address[13:9], way}``
    * - Tracker
-     - 128 entries; an accelerator operation may reserve one only while more
-       than 8 are free
+     - 128 entries; new accelerator operations take at most 120, counting
+       the entries offered to the banks for them, and the other 8
+       (``TRK_EVICT_RESERVE``) are kept for evictions
    * - Snoop engine
      - 32 entries, equal to the H2D request credits
    * - Snoop data queue
@@ -400,10 +401,14 @@ the fill buffer slot of its data, the primary operation, the wait list, the
 way it fills, the victim buffer entry of an eviction, and its list of
 deferred snoops. There is at most one entry a line.
 
-The tracker offers each bank a reserved entry for new operations while more
-than ``TRK_EVICT_RESERVE`` entries are free, and an eviction entry while any
-is free. Offers are distinct entries and are refilled in the cycle after
-they are taken. An entry that frees at the done of its last operation can be
+The tracker offers each bank an entry for new operations only while more
+than ``TRK_EVICT_RESERVE`` entries are free or offered for evictions, after
+the offers for new operations filled in that cycle. It offers each bank an
+eviction entry while any entry is free, so evictions can use every free
+entry. Offers are distinct entries and are refilled in the cycle after
+they are taken. Note that a replay that misses sends its request on its own
+entry, even when that entry was an eviction, so the limit of 120 does not
+cover replays. An entry that frees at the done of its last operation can be
 offered for the next cycle. A request that a result creates is sent straight
 from the result when no entry waits to send one.
 
@@ -468,6 +473,50 @@ applied, and the read then replays from its wait list.
 
 Writes that waited on an entry when it was granted E or M replay before a
 deferred snoop on that entry is performed.
+
+Fill loop
+~~~~~~~~~
+
+A read miss holds its tracker entry for the whole host round trip, so the
+streaming fill rate is the number of entries that requests can hold divided
+by the length of this loop. The table follows one streaming read against the
+testbench host, which answers 201 cycles after the request is valid at the
+port. Cycles count from the read's grant in its bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - read granted in its bank and the offered entry taken (its read data
+       buffer slot is held from issue)
+   * - 3
+     - request in the result register, entry created at the end of the cycle
+   * - 5
+     - RdShared valid on ``d2h_req``, through the tracker's request register
+       and the host channel output register
+   * - 206
+     - GO and data at the host-to-device ports
+   * - 207
+     - grant and data applied, completion picked beside the issue arbiter
+   * - 208
+     - pick applied, fill operation built, fill buffer read
+   * - 209
+     - fill operation granted in the bank
+   * - 212
+     - done in the result register, the entry frees
+   * - 213
+     - entry offered again, line written to the read data buffer
+   * - 216
+     - first R beat valid, read data buffer slot free
+
+An entry therefore returns to an offer 212 cycles after it was taken. The
+split issues lines in order, one a cycle, and each bank has one offer, so an
+offered entry waits on average 1.0 cycle (sequential bursts), 1.3 cycles
+(random bursts) or 1.7 cycles (5-line bursts on even lines) for a read of its
+bank, which makes the loop 214 to 215 cycles. With 120 entries this gives
+0.558 to 0.561 fills a cycle in the fill tests.
 
 Deferred snoops
 ~~~~~~~~~~~~~~~

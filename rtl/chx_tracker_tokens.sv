@@ -148,7 +148,8 @@ module chx_tracker_tokens
 
   // The count lags one cycle. Entries freed in the previous cycle are free now but not yet
   // counted, and entries freeing now are free when the offer is seen, so at least one of each is
-  // added back; the estimate still never overstates.
+  // added back; the estimate still never overstates. Entries held in eviction offers count as
+  // free, so the reserve includes them.
   assign free_estimate = free_count_q - free_count_t'(filled_q) + free_count_t'(freed_q) +
       free_count_t'(freeing);
 
@@ -161,6 +162,9 @@ module chx_tracker_tokens
     remaining = candidate_valid;
     used = 0;
     filled_d = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      filled_d = filled_d + 3'(offer_take[BANKS+bank]);
+    end
     for (int unsigned step = 0; step < Offers; step++) begin
       // Eviction offers are slots BANKS and up, refilled before the reserved ones
       automatic int unsigned offer = (step + BANKS) % Offers;
@@ -173,19 +177,25 @@ module chx_tracker_tokens
             offer_valid_d[offer] = 1'b1;
             offer_idx_d[offer]   = candidate_idx[candidate];
             remaining[candidate] = 1'b0;
-            used++;
-            filled_d = filled_d + 1'b1;
+            // An eviction offer moves an entry within the reserve, so only the others count
+            if (offer < BANKS) begin
+              used++;
+              filled_d = filled_d + 1'b1;
+            end
           end
         end
       end
     end
   end
 
-  // Count the free entries for the reserve rule
+  // Count the free entries and the eviction offers for the reserve rule
   always_comb begin
     free_count_d = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       free_count_d = free_count_d + free_count_t'(free_vector[entry]);
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      free_count_d = free_count_d + free_count_t'(offer_valid_q[BANKS+bank]);
     end
   end
 

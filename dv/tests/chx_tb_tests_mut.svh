@@ -8,6 +8,7 @@
     "mut_plru_order": test_mut_plru_order();
     "mut_flush_snoop_storm": test_mut_flush_snoop_storm();
     "mut_tracker_reserve": test_mut_tracker_reserve();
+    "mut_tracker_reserve_evict": test_mut_tracker_reserve_evict();
 
 `else
 
@@ -22,6 +23,23 @@ always @(posedge clk) begin
   if (rst_n && d2h_req_valid === 1'b1) begin
     mut_requests++;
     if (d2h_req.opcode == D2H_DIRTY_EVICT) mut_dirty_evicts.push_back(longint'(d2h_req.line));
+  end
+end
+
+// Count the RdShared requests that have no grant yet
+int mut_reads_open;
+int mut_reads_open_max;
+bit mut_read_waiting[1<<CQID_W];
+
+always @(posedge clk) begin
+  if (rst_n && d2h_req_valid === 1'b1 && d2h_req.opcode == D2H_RD_SHARED) begin
+    mut_read_waiting[d2h_req.cqid] = 1'b1;
+    mut_reads_open++;
+    if (mut_reads_open > mut_reads_open_max) mut_reads_open_max = mut_reads_open;
+  end
+  if (rst_n && h2d_rsp_valid === 1'b1 && mut_read_waiting[h2d_rsp.cqid]) begin
+    mut_read_waiting[h2d_rsp.cqid] = 1'b0;
+    mut_reads_open--;
   end
 end
 
@@ -178,11 +196,11 @@ task automatic test_mut_flush_snoop_storm();
   finish_test();
 endtask
 
-// With every grant held back, at most TRK_ENTRIES less the eviction reserve
-// and one eviction offer a bank can be open, because accelerator operations
-// never take the reserve
+// With every grant held back, exactly TRK_ENTRIES less the eviction reserve can
+// be open, because accelerator operations never take the reserve and the
+// eviction offers are part of it
 task automatic test_mut_tracker_reserve();
-  int limit = TRK_ENTRIES - TRK_EVICT_RESERVE - BANKS;
+  int limit = TRK_ENTRIES - TRK_EVICT_RESERVE;
   int open;
 
   sys_model(0, 0, 3000, 3000, 0);
@@ -199,7 +217,65 @@ task automatic test_mut_tracker_reserve();
   $display("MEASURE tracker_requests_open %0d", open);
   if (open > limit)
     tb_error($sformatf("%0d requests open, the eviction reserve allows %0d", open, limit));
-  if (open < limit - 8) tb_error($sformatf("only %0d requests open, the reserve was not reached", open));
+  if (open < limit) tb_error($sformatf("only %0d requests open, the limit of %0d was not reached", open, limit));
+  axi.wait_idle();
+  finish_test();
+endtask
+
+// The last two entries that accelerator operations may hold go to read misses whose victims
+// are dirty. Their evictions still get entries from the reserve, and every access completes.
+task automatic test_mut_tracker_reserve_evict();
+  localparam int DirtySets = 10;
+  localparam int AtLimit = 2;
+  localparam longint ColdBase = MutBase + 40'h1_0000 + 32;
+  int limit = TRK_ENTRIES - TRK_EVICT_RESERVE;
+  int cold = limit - AtLimit;
+  int evictions_before;
+  int evictions;
+
+  // Sets 0 to 9 of the cache, both banks, hold the dirty lines; the cold lines use sets 32 and up
+  sys_model(0, 0, 2, 20, 0);
+  for (int set = 0; set < DirtySets; set++)
+  for (int tag = 0; tag < WAYS + 2; tag++) chx_model_add_line(MutBase + longint'(tag) * SETS + set);
+  for (int k = 0; k < cold; k++) chx_model_add_line(ColdBase + k);
+  axi.watchdog_cycles = 50000;
+  sys_start();
+
+  tb_info($sformatf("make every way of %0d sets dirty", DirtySets));
+  for (int set = 0; set < DirtySets; set++)
+  for (int tag = 0; tag < WAYS; tag++)
+  axi.issue(sys_burst(1'b1, MutBase + longint'(tag) * SETS + set, 0, 100, tag));
+  axi.wait_idle();
+
+  void'(chx_model_set("latency_min", 3000));
+  void'(chx_model_set("latency_max", 3000));
+  mut_reads_open = 0;
+  mut_reads_open_max = 0;
+  evictions_before = mut_dirty_evicts.size();
+
+  tb_info($sformatf(
+          "%0d read misses without victims, then %0d with dirty victims, answers 3000 cycles away",
+          cold,
+          2 * DirtySets
+          ));
+  for (int k = 0; k < cold; k += 16)
+  axi.issue(sys_burst(1'b0, ColdBase + k, (cold - k > 16) ? 15 : cold - k - 1, 0, k / 16));
+  repeat (500) @(posedge clk);
+  for (int tag = WAYS; tag < WAYS + 2; tag++)
+  for (int set = 0; set < DirtySets; set++)
+  axi.issue(sys_burst(1'b0, MutBase + longint'(tag) * SETS + set, 0, 0, 32 + set));
+  repeat (1500) @(posedge clk);
+
+  evictions = mut_dirty_evicts.size() - evictions_before;
+  $display("MEASURE tracker_reads_open %0d", mut_reads_open);
+  $display("MEASURE tracker_dirty_evictions_at_limit %0d", evictions);
+  if (mut_reads_open_max > limit)
+    tb_error($sformatf("%0d reads open, the eviction reserve allows %0d", mut_reads_open_max, limit));
+  if (mut_reads_open < limit)
+    tb_error($sformatf("only %0d reads open, the limit of %0d was not reached", mut_reads_open,
+                       limit));
+  if (evictions < AtLimit)
+    tb_error($sformatf("only %0d dirty evictions with the requests at their limit", evictions));
   axi.wait_idle();
   finish_test();
 endtask

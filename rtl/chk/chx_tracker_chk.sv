@@ -3,7 +3,8 @@
 module chx_tracker_chk
   import chx_pkg::*;
 #(
-    parameter int unsigned ENTRIES = TRK_ENTRIES
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
+    parameter int unsigned EVICT_RESERVE = TRK_EVICT_RESERVE
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -28,10 +29,20 @@ module chx_tracker_chk
     input logic                         hif_trk_rsp_valid_i,
     input logic                         trk_snp_grant_valid_o,
     input logic       [ENTRIES-1:0] entry_valid,
+    input trk_kind_e  [ENTRIES-1:0] entry_kind,
     input logic       [      BANKS-1:0] issue_fill_read_valid
 );
 
   localparam int unsigned Offers = 2 * BANKS;
+  localparam int unsigned CountWidth = $clog2(ENTRIES) + 1;
+  localparam int unsigned OperationLimit = ENTRIES - EVICT_RESERVE;
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  logic [ENTRIES-1:0] reserved_q;
+  logic [ENTRIES-1:0] reserved_d;
+  count_t operation_count;
+  logic evict_take;
 
   trk_idx_t [Offers-1:0] offer_idx;
   logic [Offers-1:0] offer_valid;
@@ -53,6 +64,49 @@ module chx_tracker_chk
       end
     end
   end
+
+  // Entries taken by new operations, from the take until the result names them
+  always_comb begin
+    reserved_d = reserved_q;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (bank_trk_result_i[bank].release_valid) begin
+        reserved_d[bank_trk_result_i[bank].release_idx] = 1'b0;
+      end
+      if (bank_trk_result_i[bank].request_valid) begin
+        reserved_d[bank_trk_result_i[bank].request_idx] = 1'b0;
+      end
+      if (bank_trk_result_i[bank].wait_valid) begin
+        reserved_d[bank_trk_result_i[bank].wait_idx] = 1'b0;
+      end
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (trk_bank_token_valid_o[bank] && bank_trk_token_take_i[bank]) begin
+        reserved_d[trk_bank_token_idx_o[bank]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_d;
+    end
+  end
+
+  // Entries held for accelerator operations: offers for new operations, reserved entries and
+  // live entries of the request and waiting kinds
+  always_comb begin
+    operation_count = count_t'($countones(trk_bank_token_valid_o)) + count_t'($countones(reserved_q));
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (entry_valid[entry] && (entry_kind[entry] inside {TRK_READ, TRK_OWN, TRK_UPGRADE,
+                                                            TRK_WRINV, TRK_WAIT})) begin
+        operation_count = operation_count + 1'b1;
+      end
+    end
+  end
+
+  assign evict_take = |(trk_bank_evict_token_valid_o & bank_trk_evict_token_take_i);
 
   default clocking @(posedge clk_i);
   endclocking
@@ -147,6 +201,14 @@ module chx_tracker_chk
   c_fill_read :
   cover property (trk_hif_fill_read_valid_o);
 
+  // Accelerator operations never hold the eviction reserve
+  a_operation_limit :
+  assert property (operation_count <= count_t'(OperationLimit));
+  c_operation_limit :
+  cover property (operation_count == count_t'(OperationLimit));
+  c_evict_take_at_limit :
+  cover property (evict_take && (operation_count == count_t'(OperationLimit)));
+
   // A grant report needs a response in the same cycle
   a_grant_report :
   assert property (trk_snp_grant_valid_o |-> hif_trk_rsp_valid_i);
@@ -156,7 +218,8 @@ module chx_tracker_chk
 endmodule
 
 bind chx_tracker chx_tracker_chk #(
-    .ENTRIES(ENTRIES)
+    .ENTRIES      (ENTRIES),
+    .EVICT_RESERVE(EVICT_RESERVE)
 ) u_chx_tracker_chk (
     .clk_i                       (clk_i),
     .rst_ni                      (rst_ni),
@@ -181,5 +244,6 @@ bind chx_tracker chx_tracker_chk #(
     .hif_trk_rsp_valid_i         (hif_trk_rsp_valid_i),
     .trk_snp_grant_valid_o       (trk_snp_grant_valid_o),
     .entry_valid                 (entry_valid),
+    .entry_kind                  (entry_kind),
     .issue_fill_read_valid       (issue_fill_read_valid)
 );

@@ -12,7 +12,6 @@ module chx_tracker_tokens_chk
     input logic [            3:0] offer_valid_q,
     input logic [            3:0] offer_valid_d,
     input logic [            3:0] offer_take,
-    input logic [            2:0] filled_d,
     input logic [ENTRIES-1:0] reserved_q,
     input logic [ENTRIES-1:0] entry_valid_i
 );
@@ -22,9 +21,17 @@ module chx_tracker_tokens_chk
   logic reserved_refill;
   logic running_q;
   logic [CountWidth-1:0] free_count;
+  logic [CountWidth-1:0] reserve_count;
+  logic [BANKS-1:0] reserved_filled;
 
   assign free_count = CountWidth'($countones(free_vector));
-  assign reserved_refill = (|(offer_valid_d[BANKS-1:0] & ~(offer_valid_q[BANKS-1:0] & ~offer_take[BANKS-1:0])));
+  assign reserved_filled = offer_valid_d[BANKS-1:0] &
+      ~(offer_valid_q[BANKS-1:0] & ~offer_take[BANKS-1:0]);
+  assign reserved_refill = |reserved_filled;
+
+  // Free entries and eviction offers that the reserved offers leave
+  assign reserve_count = free_count + CountWidth'($countones(offer_valid_q[2*BANKS-1:BANKS])) -
+      CountWidth'($countones(reserved_filled));
 
   // Out of reset for a full cycle, so the offers have had their first refill
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -40,13 +47,11 @@ module chx_tracker_tokens_chk
 
   default disable iff (!rst_ni);
 
-  // A reserved offer leaves at least the eviction reserve free in the cycle it is seen
+  // A reserved offer leaves at least the eviction reserve free or offered to evictions
   a_reserve_rule :
-  assert property (reserved_refill |->
-                   (free_count - CountWidth'(filled_d)) >= CountWidth'(EVICT_RESERVE));
+  assert property (reserved_refill |-> reserve_count >= CountWidth'(EVICT_RESERVE));
   c_reserve_edge :
-  cover property (reserved_refill &&
-                  ((free_count - CountWidth'(filled_d)) == CountWidth'(EVICT_RESERVE)));
+  cover property (reserved_refill && (reserve_count == CountWidth'(EVICT_RESERVE)));
 
   // Eviction offers go on while any entry is free
   a_evict_offered :
@@ -73,7 +78,6 @@ bind chx_tracker_tokens chx_tracker_tokens_chk #(
     .offer_valid_q(offer_valid_q),
     .offer_valid_d(offer_valid_d),
     .offer_take   (offer_take),
-    .filled_d     (filled_d),
     .reserved_q   (reserved_q),
     .entry_valid_i(entry_valid_i)
 );
