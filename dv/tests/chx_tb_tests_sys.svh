@@ -25,6 +25,7 @@
     "sys_registers": test_sys_registers();
     "sys_statistics": test_sys_statistics();
     "sys_snpcur_storm": test_sys_snpcur_storm();
+    "sys_evict_thrash": test_sys_evict_thrash();
 
 `else
 
@@ -1794,6 +1795,71 @@ task automatic test_sys_snpcur_storm();
              "SnpCur answered after %0d cycles, the specification's bound is 40",
              host.snoop_latency_max
              ));
+  finish_test();
+endtask
+
+// Nine lines a set accessed in turn against a 200-cycle host, so a miss evicts a line that is
+// accessed again soon, often while its eviction is open. Writes make every victim dirty;
+// with +clean_nodata the thrash reads, and every clean victim sends CleanEvictNoData.
+task automatic test_sys_evict_thrash();
+  localparam int Tags = WAYS + 1;
+  localparam int BurstLines = 8;
+  longint first = SysBase + 40'h8_0000;
+  bit clean = $test$plusargs("clean_nodata");
+  int sets = 64;
+  int rounds = 2;
+  int accesses = 0;
+  longint start_cycle;
+  longint start_fills;
+  longint start_evictions;
+  longint evictions;
+  real rate;
+
+  void'($value$plusargs("thrash_sets=%d", sets));
+  void'($value$plusargs("thrash_rounds=%d", rounds));
+  sys_model(0, 0, 200, 200, 0);
+  for (int tag = 0; tag < Tags; tag++)
+  for (int set = 0; set < sets; set++) chx_model_add_line(first + longint'(tag) * SETS + set);
+  axi.watchdog_cycles = 50000;
+  sys_start();
+  if (clean) apb.write(REG_CTRL, 32'(CLEAN_NODATA) << 1);
+
+  tb_info($sformatf("fill every way of %0d sets with %s lines", sets, clean ? "clean" : "dirty"));
+  for (int tag = 0; tag < WAYS; tag++)
+  for (int set = 0; set < sets; set += BurstLines)
+  axi.issue(sys_burst(!clean, first + longint'(tag) * SETS + set, BurstLines - 1, 100,
+                      (tag * sets + set) / BurstLines % AXI_IDS));
+  axi.wait_idle();
+
+  tb_info($sformatf("%0d rounds over %0d lines a set, %0d bursts outstanding", rounds, Tags,
+                    2 * AXI_RD_OUTSTANDING));
+  start_cycle = cycle;
+  start_fills = host.h2d_sent[2];
+  start_evictions = host.d2h_req_count[D2H_DIRTY_EVICT] + host.d2h_req_count[D2H_CLEAN_EVICT] +
+      host.d2h_req_count[D2H_CLEAN_EVICT_ND];
+  for (int step = 0; step < rounds * Tags; step++) begin
+    int tag = (WAYS + step) % Tags;
+    for (int set = 0; set < sets; set += BurstLines) begin
+      while (axi.pending_count() >= 2 * AXI_RD_OUTSTANDING) @(posedge clk);
+      axi.issue(sys_burst(!clean, first + longint'(tag) * SETS + set, BurstLines - 1, 100,
+                          accesses % AXI_IDS));
+      accesses++;
+    end
+    tb_info($sformatf("issued %0d of %0d passes", step + 1, rounds * Tags));
+  end
+  axi.wait_idle();
+
+  evictions = host.d2h_req_count[D2H_DIRTY_EVICT] + host.d2h_req_count[D2H_CLEAN_EVICT] +
+      host.d2h_req_count[D2H_CLEAN_EVICT_ND] - start_evictions;
+  rate = real'(host.h2d_sent[2] - start_fills) / real'(cycle - start_cycle);
+  $display("MEASURE evict_thrash_%s_fills_per_cycle %0.3f", clean ? "clean_nodata" : "dirty",
+           rate);
+  tb_info($sformatf("%0d bursts, %0d fills and %0d evictions in %0d cycles", accesses,
+                    host.h2d_sent[2] - start_fills, evictions, cycle - start_cycle));
+  if (host.h2d_sent[2] == start_fills) tb_error("no miss in the thrash");
+  if (evictions != host.h2d_sent[2] - start_fills)
+    tb_error($sformatf("%0d evictions for %0d fills into full sets", evictions,
+                       host.h2d_sent[2] - start_fills));
   finish_test();
 endtask
 
