@@ -41,6 +41,9 @@ module chx_tracker_chk
 
   logic [ENTRIES-1:0] reserved_q;
   logic [ENTRIES-1:0] reserved_d;
+  logic [ENTRIES-1:0] evicting_q;
+  logic [ENTRIES-1:0] evicting_d;
+  logic [ENTRIES-1:0] replay_request;
   count_t operation_count;
   logic evict_take;
 
@@ -86,21 +89,39 @@ module chx_tracker_chk
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q <= '0;
-    end else begin
-      reserved_q <= reserved_d;
+  // Entries allocated to evictions, until an offer for new operations takes them again
+  always_comb begin
+    evicting_d = evicting_q;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (bank_trk_result_i[bank].evict_valid) begin
+        evicting_d[bank_trk_result_i[bank].evict_idx] = 1'b1;
+      end
+      if (trk_bank_token_valid_o[bank] && bank_trk_token_take_i[bank]) begin
+        evicting_d[trk_bank_token_idx_o[bank]] = 1'b0;
+      end
     end
   end
 
-  // Entries held for accelerator operations: offers for new operations, reserved entries and
-  // live entries of the request and waiting kinds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      evicting_q <= '0;
+    end else begin
+      reserved_q <= reserved_d;
+      evicting_q <= evicting_d;
+    end
+  end
+
+  // Entries held for new accelerator operations: offers, reserved entries and live entries of
+  // the request and waiting kinds. A waiter's replay on an eviction entry turns that entry into
+  // a request outside this limit, and is counted apart.
   always_comb begin
     operation_count = count_t'($countones(trk_bank_token_valid_o)) + count_t'($countones(reserved_q));
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (entry_valid[entry] && (entry_kind[entry] inside {TRK_READ, TRK_OWN, TRK_UPGRADE,
-                                                            TRK_WRINV, TRK_WAIT})) begin
+      replay_request[entry] = entry_valid[entry] && evicting_q[entry] &&
+          (entry_kind[entry] inside {TRK_READ, TRK_OWN, TRK_UPGRADE, TRK_WRINV, TRK_WAIT});
+      if (entry_valid[entry] && !evicting_q[entry] &&
+          (entry_kind[entry] inside {TRK_READ, TRK_OWN, TRK_UPGRADE, TRK_WRINV, TRK_WAIT})) begin
         operation_count = operation_count + 1'b1;
       end
     end
@@ -208,6 +229,10 @@ module chx_tracker_chk
   cover property (operation_count == count_t'(OperationLimit));
   c_evict_take_at_limit :
   cover property (evict_take && (operation_count == count_t'(OperationLimit)));
+  c_eviction_replay_request :
+  cover property (|replay_request);
+  c_eviction_replay_request_at_limit :
+  cover property ((|replay_request) && (operation_count == count_t'(OperationLimit)));
 
   // A grant report needs a response in the same cycle
   a_grant_report :
