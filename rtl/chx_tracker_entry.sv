@@ -175,12 +175,77 @@ module chx_tracker_entry
   entry_t entry_q;
   entry_t entry_p;
   entry_t entry_d;
+
+  // What the issue arbiter reads of the entry
+  typedef struct packed {
+    logic         ready;
+    trk_op_kind_e kind;
+    logic         from_list;
+    logic         fill_read;
+  } issue_view_t;
+
+  issue_view_t issue_d;
+  issue_view_t issue_q;
+
+  // Choose the next operation
+  // The write of a granted upgrade goes before a kept snoop; a waiting entry's retry does not.
+  // The snoops that wait for the fill are the youngest, so the head waits only when all of them do.
+  // Only the fields that decide the operation are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic issue_view_t issue_view(input entry_t entry);
+    issue_view_t view;
+    logic list_empty_now;
+    logic data_expected_now;
+    logic completion_kind_now;
+    logic snoop_at_head;
+    logic snoop_head_ready;
+    logic completion_ready_now;
+    logic primary_ready;
+    logic list_ready;
+
+    list_empty_now = (entry.appended == entry.popped);
+    data_expected_now = (entry.kind == TRK_READ) || (entry.kind == TRK_OWN) ||
+        ((entry.kind == TRK_UPGRADE) && entry.upgrade_lost);
+    completion_kind_now = (entry.kind == TRK_READ) || (entry.kind == TRK_OWN) ||
+        (entry.kind == TRK_UPGRADE);
+    snoop_at_head = (entry.snoop_count != '0) &&
+        (entry.snoop_head.action.position == entry.popped);
+    snoop_head_ready = snoop_at_head && (entry.snoop_fill_count != entry.snoop_count) &&
+        !(entry.primary_replay && (entry.kind == TRK_REPLAY));
+    completion_ready_now = completion_kind_now && entry.granted &&
+        (entry.data_here || !data_expected_now) && !entry.completion_issued;
+    primary_ready = entry.primary_replay &&
+        ((entry.kind == TRK_WAIT) || (entry.kind == TRK_REPLAY));
+    list_ready = (entry.kind == TRK_REPLAY) && !list_empty_now && !entry.primary_replay &&
+        !snoop_at_head;
+
+    view.ready = entry.valid && !entry.op_in_flight &&
+        (snoop_head_ready || completion_ready_now || primary_ready || list_ready);
+    view.kind = TOP_REPLAY;
+    view.from_list = 1'b0;
+    if (snoop_head_ready) begin
+      view.kind = TOP_SNOOP;
+    end else if (completion_kind_now) begin
+      if (entry.granted && entry.error) begin
+        view.kind = TOP_FILL_ERR;
+      end else if ((entry.kind == TRK_UPGRADE) && !entry.upgrade_lost) begin
+        view.kind = TOP_GRANT;
+      end else begin
+        view.kind = TOP_FILL;
+      end
+    end else if (!primary_ready) begin
+      view.from_list = 1'b1;
+      view.kind = entry.error_active ? TOP_REPLAY_ERR : TOP_REPLAY;
+    end
+    view.fill_read = !snoop_head_ready && completion_kind_now &&
+        !(entry.granted && entry.error) && data_expected_now;
+    return view;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
   logic entry_enable;
   logic any_event;
   logic list_empty;
   logic data_expected;
-  logic snoop_at_head;
-  logic snoop_head_ready;
   logic completion_ready;
   logic completion_ready_q;
   logic completion_kind;
@@ -193,8 +258,6 @@ module chx_tracker_entry
   logic result_event;
   logic completion_done_now;
   trk_kind_e kind_after_done;
-  logic primary_ready;
-  logic list_ready;
   logic free_ready;
   logic snoop_pending;
   logic fill_pending;
@@ -206,13 +269,7 @@ module chx_tracker_entry
   assign data_expected = (entry_q.kind == TRK_READ) || (entry_q.kind == TRK_OWN) ||
       ((entry_q.kind == TRK_UPGRADE) && entry_q.upgrade_lost);
   assign snoop_pending = (entry_q.snoop_count != '0);
-  assign snoop_at_head = snoop_pending && (entry_q.snoop_head.action.position == entry_q.popped);
 
-  // Choose the next operation
-  // The write of a granted upgrade goes before a kept snoop; a waiting entry's retry does not.
-  // The snoops that wait for the fill are the youngest, so the head waits only when all of them do.
-  assign snoop_head_ready = snoop_at_head && (entry_q.snoop_fill_count != entry_q.snoop_count) &&
-      !(entry_q.primary_replay && (entry_q.kind == TRK_REPLAY));
   // A completion may leave in the cycle its grant or data arrives
   assign granted_now = entry_q.granted || clean_grant_now_i;
   assign data_arriving = entry_q.valid && data_now_i && data_expected && !entry_q.data_here &&
@@ -226,44 +283,25 @@ module chx_tracker_entry
   assign completion_kind = (entry_q.kind == TRK_READ) || (entry_q.kind == TRK_OWN) ||
       (entry_q.kind == TRK_UPGRADE);
 
-  // The same from registered state alone, for the issue arbiter
+  // The same from registered state alone
   assign data_ready_q = entry_q.data_here || !data_expected;
   assign completion_ready_q = completion_kind && entry_q.granted && data_ready_q &&
       !entry_q.completion_issued;
-  assign primary_ready = entry_q.primary_replay &&
-      ((entry_q.kind == TRK_WAIT) || (entry_q.kind == TRK_REPLAY));
-  assign list_ready = (entry_q.kind == TRK_REPLAY) && !list_empty && !entry_q.primary_replay &&
-      !snoop_at_head;
-
-  always_comb begin
-    op_kind_o = TOP_REPLAY;
-    op_from_list_o = 1'b0;
-    if (snoop_head_ready) begin
-      op_kind_o = TOP_SNOOP;
-    end else if (completion_kind) begin
-      if (entry_q.granted && entry_q.error) begin
-        op_kind_o = TOP_FILL_ERR;
-      end else if ((entry_q.kind == TRK_UPGRADE) && !entry_q.upgrade_lost) begin
-        op_kind_o = TOP_GRANT;
-      end else begin
-        op_kind_o = TOP_FILL;
-      end
-    end else if (primary_ready) begin
-      op_kind_o = TOP_REPLAY;
-    end else begin
-      op_from_list_o = 1'b1;
-      op_kind_o = entry_q.error_active ? TOP_REPLAY_ERR : TOP_REPLAY;
-    end
-  end
 
   // A completion that a grant or data message of this cycle makes ready is offered apart from the
   // others, so the host channel registers do not reach the issue arbiter
-  assign op_ready_o = entry_q.valid && !entry_q.op_in_flight &&
-      (snoop_head_ready || completion_ready_q || primary_ready || list_ready);
   assign op_ready_now_o = entry_q.valid && !entry_q.op_in_flight && completion_ready &&
       !completion_ready_q;
-  assign op_fill_read_o = !snoop_head_ready && completion_kind &&
-      !(entry_q.granted && entry_q.error) && data_expected;
+
+  // Register the issue view
+  // The view is loaded from the next state with the entry itself (below), so it always equals the
+  // view of entry_q, and the issue arbiter starts at a flop instead of behind the ready decode.
+  assign issue_d = issue_view(entry_d);
+
+  assign op_ready_o = issue_q.ready;
+  assign op_kind_o = issue_q.kind;
+  assign op_from_list_o = issue_q.from_list;
+  assign op_fill_read_o = issue_q.fill_read;
 
   // Free once the host transaction and every replay are over
   assign any_event = request_i || wait_i || evict_i || join_i || done_i || snoop_i ||
@@ -574,8 +612,10 @@ module chx_tracker_entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
+      issue_q <= issue_view(entry_t'('0));
     end else if (entry_enable) begin
       entry_q <= entry_d;
+      issue_q <= issue_d;
     end
   end
 

@@ -43,7 +43,8 @@ module chx_tracker_entry_chk
     input list_pos_t       popped,
     input list_pos_t       snoop_tail_position,
     input list_pos_t       snoop_head_position,
-    input list_pos_t       snoop_position_o
+    input list_pos_t       snoop_position_o,
+    input logic            issue_view_current
 );
 
   localparam int unsigned ListLimit = RDB_ENTRIES + WDB_ENTRIES;
@@ -161,6 +162,12 @@ module chx_tracker_entry_chk
   c_snoop_waits_behind :
   cover property ((snoop_count != '0) && (snoop_tail_position != popped));
 
+  // The registered issue view follows the entry
+  a_issue_view_current :
+  assert property (issue_view_current);
+  c_issue_ready_rise :
+  cover property (!op_ready_o ##1 op_ready_o);
+
   a_free_no_snoops :
   assert property (free_o |-> (snoop_count == '0));
   c_free_after_snoop :
@@ -209,5 +216,6 @@ bind chx_tracker_entry chx_tracker_entry_chk u_chx_tracker_entry_chk (
     .popped           (entry_q.popped),
     .snoop_tail_position(entry_q.snoop_tail_position),
     .snoop_head_position(entry_q.snoop_head.action.position),
-    .snoop_position_o (snoop_position_o)
+    .snoop_position_o (snoop_position_o),
+    .issue_view_current(issue_q == issue_view(entry_q))
 );
