@@ -143,7 +143,6 @@ module chx_tag_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   stage_t                                stage_q3;
   /* verilator lint_on UNUSEDSIGNAL */
-  bank_set_t                             set_q3;
   tag_word_t                             tag_word_q3;
   wdb_word_t                             wdb_word_q3;
   way_state_e   [              WAYS-1:0] state_q3;
@@ -415,8 +414,8 @@ module chx_tag_pipe
       .head_set_o   (tag_queue_head_set),
       .head_word_o  (tag_queue_head_word),
       .count_o      (tag_queue_count),
-      .lookup_set_i (set_q3),
-      .lookup_word_i(tag_word_q3),
+      .lookup_set_i (set_q2),
+      .lookup_word_i(tag_ram_read_data),
       .lookup_word_o(tag_word_forwarded)
   );
 
@@ -439,10 +438,9 @@ module chx_tag_pipe
     end
     if (valid_q2) begin
       stage_q3 <= stage_q2;
-      set_q3   <= set_q2;
     end
     if (valid_q2 && stage_q2.reads_tags) begin
-      tag_word_q3 <= tag_ram_read_data;
+      tag_word_q3 <= tag_word_forwarded;
     end
     if (valid_q2 && stage_q2.write_class) begin
       wdb_word_q3 <= axi_bank_wdb_data_i;
@@ -496,7 +494,7 @@ module chx_tag_pipe
       .tracker_op_i        (stage_q3.tracker_op),
       .walk_op_i           (stage_q3.walk_op),
       .wdb_word_i          (wdb_word_q3),
-      .tag_word_i          (tag_word_forwarded),
+      .tag_word_i          (tag_word_q3),
       .state_i             (state_q3),
       .plru_i              (plru_q3),
       .trk_match_i         (trk_bank_match_i),

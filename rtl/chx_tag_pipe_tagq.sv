@@ -31,11 +31,6 @@ module chx_tag_pipe_tagq
   logic      [CountWidth-1:0] count_q;
   logic      [CountWidth-1:0] count_popped;
 
-  // Word written in the previous cycle, missed by lookups already past the RAM
-  logic                       written_valid_q;
-  bank_set_t                  written_set_q;
-  word_t                      written_word_q;
-
   assign head_valid_o = valid_q[0];
   assign head_set_o   = set_q[0];
   assign head_word_o  = word_q[0];
@@ -45,9 +40,8 @@ module chx_tag_pipe_tagq
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q         <= '0;
-      count_q         <= '0;
-      written_valid_q <= 1'b0;
+      valid_q <= '0;
+      count_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
         if (pop_i && valid_q[0]) begin
@@ -57,8 +51,7 @@ module chx_tag_pipe_tagq
           valid_q[entry] <= 1'b1;
         end
       end
-      count_q         <= count_popped + CountWidth'(push_valid_i);
-      written_valid_q <= pop_i && valid_q[0];
+      count_q <= count_popped + CountWidth'(push_valid_i);
     end
   end
 
@@ -73,22 +66,21 @@ module chx_tag_pipe_tagq
         word_q[entry] <= word_q[(entry+1)%DEPTH];
       end
     end
-    if (pop_i && valid_q[0]) begin
-      written_set_q  <= set_q[0];
-      written_word_q <= word_q[0];
-    end
   end
 
   // Forward the newest word of the set
+  // The lookup is made in s2 and its word registered for resolve. The queue of the next cycle
+  // holds what this one holds and the push, less a popped head that reaches the RAM too late
+  // for this read, so the entries and the push of this cycle cover it.
   always_comb begin
     lookup_word_o = lookup_word_i;
-    if (written_valid_q && (written_set_q == lookup_set_i)) begin
-      lookup_word_o = written_word_q;
-    end
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
       if (valid_q[entry] && (set_q[entry] == lookup_set_i)) begin
         lookup_word_o = word_q[entry];
       end
+    end
+    if (push_valid_i && (push_set_i == lookup_set_i)) begin
+      lookup_word_o = push_word_i;
     end
   end
 

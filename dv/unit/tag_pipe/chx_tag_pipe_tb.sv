@@ -1104,8 +1104,8 @@ module chx_tag_pipe_tb;
             text, $sformatf(" %0d:%s/%h", way, ref_state[set][way].name(), ref_tag[set][way])
           };
         end
-        $display("   dut view: word %h states %p raw %h set_q3 %0d", u_dut.tag_word_forwarded,
-                 u_dut.state_q3, u_dut.tag_word_q3, u_dut.set_q3);
+        $display("   dut view: word %h states %p set %0d", u_dut.tag_word_q3, u_dut.state_q3,
+                 u_dut.u_resolve.set);
         $display(
             "trace %0d: %s new %p trk %s idx %0d line %h way %0d st %s prim %p snoop %p\n   ref after:%s\n   dut %p",
             cycle, op.kind.name(), op.new_op, op.tracker.kind.name(), op.tracker.idx,
