@@ -394,6 +394,8 @@ module chx_tracker
       .entry_settle_i              (entry_settle),
       .entry_release_i             (entry_release),
       .entry_free_i                (entry_free_at_done),
+      .done_valid_i                ({bank_trk_result_i[1].done_valid, bank_trk_result_i[0].done_valid}),
+      .done_idx_i                  ({bank_trk_result_i[1].done_idx, bank_trk_result_i[0].done_idx}),
       .trk_bank_token_valid_o      (trk_bank_token_valid_o),
       .trk_bank_token_idx_o        (trk_bank_token_idx_o),
       .bank_trk_token_take_i       (bank_trk_token_take_i),

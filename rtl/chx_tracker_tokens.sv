@@ -13,6 +13,8 @@ module chx_tracker_tokens
     input logic [ENTRIES-1:0] entry_settle_i,
     input logic [ENTRIES-1:0] entry_release_i,
     input logic [ENTRIES-1:0] entry_free_i,
+    input logic     [BANKS-1:0] done_valid_i,
+    input trk_idx_t [BANKS-1:0] done_idx_i,
 
     output logic     [BANKS-1:0] trk_bank_token_valid_o,
     output trk_idx_t [BANKS-1:0] trk_bank_token_idx_o,
@@ -25,7 +27,8 @@ module chx_tracker_tokens
   localparam int unsigned Half = ENTRIES / 2;
   localparam int unsigned HalfIdxWidth = $clog2(ENTRIES) - 1;
   localparam int unsigned Offers = 2 * BANKS;
-  localparam int unsigned Candidates = 4;
+  localparam int unsigned Picks = 4;
+  localparam int unsigned Candidates = Picks + BANKS;
   localparam int unsigned CountWidth = $clog2(ENTRIES) + 1;
 
   typedef logic [CountWidth-1:0] free_count_t;
@@ -41,7 +44,8 @@ module chx_tracker_tokens
   logic [ENTRIES-1:0] reserved_d;
   logic [ENTRIES-1:0] taken;
   logic [ENTRIES-1:0] free_vector;
-  logic [ENTRIES-1:0] candidate_vector;
+  logic [ENTRIES-1:0] done_select[BANKS];
+  logic [BANKS-1:0] done_free;
   logic freeing;
   free_count_t free_count_q;
   free_count_t free_count_d;
@@ -63,7 +67,7 @@ module chx_tracker_tokens
   logic [HalfIdxWidth-1:0] upper_high_index_reversed;
   // Only the index of each pick is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Half-1:0] candidate_onehot[Candidates];
+  logic [Half-1:0] candidate_onehot[Picks];
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Half-1:0] lower_reversed;
   logic [Half-1:0] upper_reversed;
@@ -87,22 +91,31 @@ module chx_tracker_tokens
   end
 
   assign free_vector = ~entry_valid_i & ~reserved_q & ~offered;
+  assign freeing = |entry_free_i;
 
   // Entries that free at the done of their last operation may be offered for the next cycle
-  assign candidate_vector = free_vector | (entry_free_i & ~reserved_q & ~offered);
-  assign freeing = |entry_free_i;
+  // Only the entry named by a bank's done can free at done, so each bank's done index is a
+  // candidate of its own, after the searches, which see registered state alone.
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      done_select[bank] = '0;
+      done_select[bank][done_idx_i[bank]] = done_valid_i[bank];
+      done_select[bank] = done_select[bank] & ~reserved_q & ~offered;
+      done_free[bank] = |(entry_free_i & done_select[bank]);
+    end
+  end
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < Half; bit_index++) begin
-      lower_reversed[bit_index] = candidate_vector[Half-1-bit_index];
-      upper_reversed[bit_index] = candidate_vector[ENTRIES-1-bit_index];
+      lower_reversed[bit_index] = free_vector[Half-1-bit_index];
+      upper_reversed[bit_index] = free_vector[ENTRIES-1-bit_index];
     end
   end
 
   chx_find_first #(
       .N(Half)
   ) u_lower_low (
-      .in_i    (candidate_vector[Half-1:0]),
+      .in_i    (free_vector[Half-1:0]),
       .found_o (low_found),
       .index_o (low_index),
       .onehot_o(candidate_onehot[0])
@@ -120,7 +133,7 @@ module chx_tracker_tokens
   chx_find_first #(
       .N(Half)
   ) u_upper_low (
-      .in_i    (candidate_vector[ENTRIES-1:Half]),
+      .in_i    (free_vector[ENTRIES-1:Half]),
       .found_o (upper_low_found),
       .index_o (upper_low_index),
       .onehot_o(candidate_onehot[2])
@@ -144,6 +157,10 @@ module chx_tracker_tokens
     candidate_valid[1] = upper_low_found;
     candidate_valid[2] = high_found && (candidate_idx[2] != candidate_idx[0]);
     candidate_valid[3] = upper_high_found && (candidate_idx[3] != candidate_idx[1]);
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      candidate_idx[Picks+bank]   = done_idx_i[bank];
+      candidate_valid[Picks+bank] = done_free[bank];
+    end
   end
 
   // The count lags one cycle. Entries freed in the previous cycle are free now but not yet

@@ -74,7 +74,7 @@ bind chx_tracker_tokens chx_tracker_tokens_chk #(
 ) u_chx_tracker_tokens_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .free_vector  (candidate_vector),
+    .free_vector  (free_vector | (entry_free_i & ~reserved_q & ~offered)),
     .offer_valid_q(offer_valid_q),
     .offer_valid_d(offer_valid_d),
     .offer_take   (offer_take),
