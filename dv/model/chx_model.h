@@ -96,6 +96,7 @@ typedef struct line {
   int force_opcode;
   int force_state;
   int raw_snoops;
+  int early_snoops;
 
   /* Device view, for the exact snoop response and data checks */
   int dev_state;
@@ -158,6 +159,7 @@ typedef struct txn {
   int nsnoops;
   int waiting_data;
   int blocks_line;
+  int before_go;
   int no_directory;
   int conflicting;
   struct txn *next;
@@ -262,8 +264,9 @@ void initial_line_value(uint64_t addr, uint8_t *data);
    release_data (grants or data of the line wait), force_go (next grant is
    go_opcode/go_state), inject_snoop (snoop_first, optional snoop_second and
    up to eight snoop_more, snoop_gap, snoop_wire, snoop_conflict,
-   snoop_overtake, go_after_snoop), peer_read and peer_write (for peer, at
-   the head of the line's queue with peer_ahead), data_after_go
+   snoop_overtake, go_after_snoop, snoop_before_go), peer_read and
+   peer_write (for peer, at the head of the line's queue with peer_ahead),
+   data_after_go
    (data held until data_delay cycles after the line's next grant), orphan_go
    (value opcode << 3 | state) and orphan_data (orphan_tag), expect_violation
    (vio_kind, vio_channel, vio_opcode, vio_tag, vio_line) and the log readout

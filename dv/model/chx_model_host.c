@@ -102,6 +102,7 @@ static struct {
   int snoop_conflict;
   int snoop_overtake;
   int go_after_snoop;
+  int snoop_before_go;
   int data_delay;
   int orphan_tag;
   int vio_kind;
@@ -114,7 +115,7 @@ static struct {
   int snoop_more_count;
   int peer;
   int peer_ahead;
-} script = {0, 0, MSNP_INV, -1, -1, 0, 0, 0, 1, -1, 0, 0, -1, -1, -1, -1, {0}, 0, 0, 0};
+} script = {0, 0, MSNP_INV, -1, -1, 0, 0, 0, 0, 1, -1, 0, 0, -1, -1, -1, -1, {0}, 0, 0, 0};
 
 /* Line work list */
 static void work_add(line_t *line) {
@@ -258,6 +259,7 @@ int host_err_grant_in(line_t *line, uint64_t start, uint64_t end) {
 static void txn_done(line_t *line, txn_t *txn) {
   if (line->active == txn) line->active = NULL;
   if (txn->blocks_line) line->raw_snoops--;
+  if (txn->before_go) line->early_snoops--;
   if (txn->kind == TXN_DUT_REQ) trackers[txn->tag].txn = NULL;
   free(txn);
   txns_live--;
@@ -862,8 +864,10 @@ void host_d2h_req(uint64_t now, int opcode, uint64_t addr, int tag) {
 
 void host_d2h_rsp(uint64_t now, int opcode, int tag) {
   snoop_entry_t *entry;
+  tracker_entry_t *pending;
   line_t *line;
   int checked;
+  int grant_decided;
 
   if (tag < 0 || tag >= MAX_SNOOP_TAGS || !snoops[tag].active ||
       !snoops[tag].sent || snoops[tag].rsp_done) {
@@ -874,6 +878,9 @@ void host_d2h_rsp(uint64_t now, int opcode, int tag) {
   entry = &snoops[tag];
   line = entry->line;
   checked = !entry->txn->no_directory;
+  pending = entry_of_line(line);
+  grant_decided = pending != NULL && is_read_request(pending->opcode) &&
+                  pending->go_pending && !pending->granted;
   model_trace(now, line, "device %s to %s tag %d", rsp_name(opcode),
               snoop_name(entry->opcode), tag);
   entry->rsp_done = 1;
@@ -907,7 +914,10 @@ void host_d2h_rsp(uint64_t now, int opcode, int tag) {
   }
   if (checked) view_after_response(line, opcode);
 
-  if (checked) switch (opcode) {
+  /* A snoop that passed a decided grant found the read not yet granted. The
+     directory already holds the grant's state, which the device takes when
+     the grant arrives, so the response leaves it as it is. */
+  if (checked && !grant_decided) switch (opcode) {
     case MRSP_IHITI:
     case MRSP_IHITSE:
     case MRSP_IFWDM:
@@ -1036,6 +1046,7 @@ int host_peek(uint64_t now, int channel, message_t **out) {
     line->scan_mark = scan_id;
     if (message->ready > now) continue;
     if (channel == CH_SNOOP && line->go_sent < message->wait_go) continue;
+    if (channel == CH_RSP && !message->orphan && line->early_snoops > 0) continue;
     if (channel == CH_RSP && !message->orphan && line->hold_go &&
         !(line->go_release != 0 && now >= line->go_release))
       continue;
@@ -1231,6 +1242,7 @@ void host_reset(uint64_t now) {
     line->data_after_go = 0;
     line->force_go = 0;
     line->raw_snoops = 0;
+    line->early_snoops = 0;
     line->dev_state = VIEW_I;
     line->evicting = 0;
     line->writes_open = 0;
@@ -1426,7 +1438,9 @@ static void inject_snoops(uint64_t now, line_t *line) {
       txn->blocks_line = !script.snoop_overtake;
       txn->no_directory = script.snoop_overtake;
       txn->conflicting = i == 1;
+      txn->before_go = script.snoop_before_go;
       if (txn->blocks_line) line->raw_snoops++;
+      if (txn->before_go) line->early_snoops++;
       txns_live++;
       work_add(line);
     }
@@ -1450,8 +1464,10 @@ static void inject_snoops(uint64_t now, line_t *line) {
       violation_expect(1 << VIO_SNOOP_CONFLICT, CH_SNOOP, script.snoop_second,
                        message->tag, 1, line->addr);
 
-    /* An overtaking snoop ignores grants not yet sent */
-    if (script.snoop_overtake) message->wait_go = line->go_sent;
+    /* An overtaking snoop ignores grants not yet sent. A snoop sent before
+       the grant also passes the grants the host has not sent, and those then
+       wait until it is complete, so both ordering rules hold. */
+    if (script.snoop_overtake || script.snoop_before_go) message->wait_go = line->go_sent;
   }
   if (script.snoop_overtake) line->go_after_snoop = script.go_after_snoop;
   if (count == 2) stat_add("snoop_pairs", 1);
@@ -1463,6 +1479,7 @@ static void inject_snoops(uint64_t now, line_t *line) {
   script.snoop_conflict = 0;
   script.snoop_overtake = 0;
   script.go_after_snoop = 0;
+  script.snoop_before_go = 0;
 }
 
 /* Peer transaction started by a test, optionally ahead of a held request */
@@ -1514,6 +1531,7 @@ int host_command(uint64_t now, const char *name, int value) {
       {"snoop_conflict", &script.snoop_conflict},
       {"snoop_overtake", &script.snoop_overtake},
       {"go_after_snoop", &script.go_after_snoop},
+      {"snoop_before_go", &script.snoop_before_go},
       {"data_delay", &script.data_delay},
       {"orphan_tag", &script.orphan_tag},
       {"vio_kind", &script.vio_kind},

@@ -50,6 +50,10 @@ module chx_tb_host
   longint first_credit_cycle;
   longint first_d2h_cycle;
 
+  // A held D2H channel returns only the credits the test releases
+  bit hold_credit[3];
+  int credit_release[3];
+
   // Snoops the test sends itself: their responses and data stay here
   bit local_uqid[256];
   d2h_rsp_t local_rsp[$];
@@ -365,7 +369,10 @@ module chx_tb_host
         for (int c = 0; c < 3; c++) begin
           int count;
           count = 0;
-          if (d2h_owed[c] > 0 && $urandom_range(99) < credit_return_percent)
+          if (hold_credit[c]) begin
+            count = d2h_owed[c] < credit_release[c] ? d2h_owed[c] : credit_release[c];
+            credit_release[c] -= count;
+          end else if (d2h_owed[c] > 0 && $urandom_range(99) < credit_return_percent)
             count = d2h_owed[c] > 4 && credit_return_percent < 100 ? $urandom_range(
                 d2h_owed[c], 1
             ) : d2h_owed[c];

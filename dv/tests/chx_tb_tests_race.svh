@@ -218,7 +218,9 @@ endtask
     "race_eight_snoops_one_htx", "proto_data_before_grant", "proto_upgrade_err",
     "proto_snoop_behind_grant", "proto_grant_after_snoop_data",
     "proto_two_snoops_two_transactions", "bank_lookup_behind_freeing_fill",
-    "bank_eviction_waiters_replay": begin : race
+    "bank_eviction_waiters_replay", "race_snoop_early_data", "race_snoop_data_held",
+    "race_dirty_misses_back_to_back", "race_reset_first_reads", "race_replay_answer",
+    "race_victim_buffer_full", "race_answer_sweep": begin : race
   longint line;
   longint victim;
   longint requests;
@@ -741,6 +743,512 @@ endtask
         if (!(first.done_cycle < second.done_cycle && second.done_cycle < third.done_cycle))
           tb_error($sformatf("reads of %h completed in cycles %0d, %0d and %0d, not in arrival order",
                              victim, first.done_cycle, second.done_cycle, third.done_cycle));
+      end
+    end
+
+    // Snoop after a read's data and before its grant
+    "race_snoop_early_data": begin
+      string request;
+      int grants[$];
+      int snoop_codes[3];
+      int gaps[3];
+      int grant_state;
+      int final_state;
+      int expected_response;
+      int responses;
+      longint data_cycle;
+      longint snoop_cycle;
+      longint grant_cycle;
+      longint expected_requests;
+      longint grants_before;
+      bit writes;
+
+      if (!$value$plusargs("request=%s", request)) request = "shared";
+      if (request == "shared") grants = '{GO_E, GO_S};
+      else if (request == "own") grants = '{GO_M, GO_E};
+      else grants = '{GO_E};
+      snoop_codes = '{SNP_DATA, SNP_INV, SNP_CUR};
+      gaps = '{0, 1, 4};
+      count = 0;
+      foreach (grants[g])
+      for (int waiting = 0; waiting < 2; waiting++)
+      foreach (snoop_codes[s])
+      foreach (gaps[d]) begin
+        line = pool_line(count / 32, count % 32);
+        count++;
+        grant_state = grants[g];
+        writes = request != "shared" || waiting != 0;
+        tb_info($sformatf("line %h: %s granted %0d, %0d accesses waiting, snoop %0d %0d cycles after the data",
+                          line, request, grant_state, 2 * waiting, snoop_codes[s], gaps[d]));
+
+        // Upgrade whose S copy SnpInv removes, so its grant needs data
+        if (request == "upgrade") begin
+          race_grant(line, H2D_GO, GO_S);
+          axi.issue(line_burst(1'b0, line, 0));
+          race_wait_idle(2000, "the read that makes the line shared");
+          race_set("hold_start", line);
+          first = new(1'b1, axi_id_t'(1), addr_t'(line) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+          fill_write(first, 0);
+          axi.issue(first);
+          race_wait_stat("line_requests", line, 2, 2000, "upgrade request");
+          if (race_stat("line_last_request", line) != D2H_RD_OWN_NO_DATA)
+            tb_error($sformatf("write to S line %h sent request %0d, not RdOwnNoData", line,
+                               race_stat("line_last_request", line)));
+          responses = int'(race_stat("line_responses", line));
+          race_set("snoop_first", SNP_INV);
+          race_set("inject_snoop", line);
+          race_wait_stat("line_responses", line, responses + 1, 200, "SnpInv response");
+          if (race_stat("line_last_response", line) != RSP_I_HIT_SE)
+            tb_error($sformatf("SnpInv to %h with its upgrade not granted answered %0d, not RspIHitSE",
+                               line, race_stat("line_last_response", line)));
+        end
+
+        // Hold the grant and the data of the request
+        race_set("hold_go", line);
+        race_set("hold_data", line);
+        race_grant(line, H2D_GO, grant_state);
+        if (request == "upgrade") begin
+          race_set("release_start", line);
+        end else begin
+          first = new(request == "own", axi_id_t'(1), addr_t'(line) << LINE_OFFSET_W, 0, 6,
+                      AXI_BURST_INCR);
+          if (request == "own") fill_write(first, 100);
+          axi.issue(first);
+          race_wait_stat("line_requests", line, 1, 2000, "request");
+          if (race_stat("line_last_request", line) != (request == "own" ? D2H_RD_OWN : D2H_RD_SHARED))
+            tb_error($sformatf("%s miss on %h sent request %0d", request == "own" ? "write" : "read",
+                               line, race_stat("line_last_request", line)));
+        end
+        expected_requests = race_stat("line_requests", line);
+
+        // Add a read and a partial write that wait on the request
+        if (waiting != 0) begin
+          second = new(1'b0, axi_id_t'(2), addr_t'(line) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+          third = new(1'b1, axi_id_t'(3), addr_t'(line) << LINE_OFFSET_W, 0, 6, AXI_BURST_INCR);
+          fill_write(third, 0);
+          axi.issue(second);
+          axi.issue(third);
+        end
+        repeat (30) @(posedge clk);
+        cq = race_line_cqid[line];
+        snoop_mark = race_snoops.size();
+        response_mark = race_responses.size();
+        responses = int'(race_stat("line_responses", line));
+        grants_before = race_stat("line_go_sent", line);
+
+        // Data first, then the snoop; the model sends the grant once the snoop is answered
+        race_set("release_data", line);
+        repeat (gaps[d]) @(posedge clk);
+        race_set("snoop_before_go", 1);
+        race_set("snoop_first", snoop_codes[s]);
+        race_set("inject_snoop", line);
+        race_set("release_go", line);
+        race_wait_stat("line_responses", line, responses + 1, 200, "snoop response");
+        if (race_stat("line_last_response", line) != RSP_I_HIT_I)
+          tb_error($sformatf("snoop %0d to %h between the data and the grant answered %0d, not RspIHitI",
+                             snoop_codes[s], line, race_stat("line_last_response", line)));
+        race_wait_stat("line_go_sent", line, grants_before + 1, 200, "grant");
+        repeat (2) @(posedge clk);
+        data_cycle = race_fill_cycle[cq];
+        snoop_cycle = race_snoop_cycle(line, snoop_mark);
+        grant_cycle = race_grant_cycle[cq];
+        race_wait_idle(4000, "the accesses on the request");
+        race_wait_free(line, 2000, "the request");
+        race_check_answers(line, snoop_mark, response_mark, good);
+        if (!(data_cycle <= snoop_cycle && snoop_cycle < grant_cycle))
+          tb_error($sformatf("line %h: data in cycle %0d, snoop in %0d, grant in %0d, so the snoop missed the window",
+                             line, data_cycle, snoop_cycle, grant_cycle));
+
+        // The grant installs its state and the writes make it M; a write on S upgrades
+        final_state = writes ? GO_M : grant_state;
+        if (writes && grant_state == GO_S) expected_requests++;
+        if (race_stat("line_requests", line) != expected_requests)
+          tb_error($sformatf("line %h granted %0d: %0d requests, %0d expected", line, grant_state,
+                             race_stat("line_requests", line), expected_requests));
+
+        // Check the final state: a read hits, SnpCur sees it, a write upgrades only from S
+        axi.issue(line_burst(1'b0, line, 0));
+        race_wait_idle(2000, "the read after the grant");
+        if (race_stat("line_requests", line) != expected_requests)
+          tb_error($sformatf("read of %h after its grant missed", line));
+        responses = int'(race_stat("line_responses", line));
+        race_set("snoop_first", SNP_CUR);
+        race_set("inject_snoop", line);
+        race_wait_stat("line_responses", line, responses + 1, 200, "SnpCur response");
+        expected_response = final_state == GO_M ? RSP_V_FWD_V : RSP_V_HIT_V;
+        if (race_stat("line_last_response", line) != expected_response)
+          tb_error($sformatf("SnpCur to %h in state %0d answered %0d, not %0d", line, final_state,
+                             race_stat("line_last_response", line), expected_response));
+        race_wait_free(line, 2000, "the SnpCur");
+        axi.issue(line_burst(1'b1, line, 0));
+        race_wait_idle(2000, "the write after the grant");
+        if (final_state == GO_S) expected_requests++;
+        if (race_stat("line_requests", line) != expected_requests)
+          tb_error($sformatf("write to %h in state %0d sent %0d requests", line, final_state,
+                             race_stat("line_requests", line) - expected_requests +
+                             (final_state == GO_S)));
+        tb_info($sformatf("line %h: data %0d, snoop %0d, grant %0d, state %0d", line, data_cycle,
+                          snoop_cycle, grant_cycle, final_state));
+      end
+    end
+
+    // Snoop data held by the D2H data channel while 32 snoops wait in bank 0
+    "race_snoop_data_held": begin
+      longint held_lines[$];
+      longint done_mark;
+      int data_before;
+      int data_seen;
+      int next_line;
+
+      for (int t = 0; t < WAYS; t++)
+      for (int o = 0; o < 32; o += 2) held_lines.push_back(pool_line(t, o));
+      tb_info($sformatf("make %0d lines of bank 0 modified", held_lines.size()));
+      foreach (held_lines[i]) axi.issue(line_burst(1'b1, held_lines[i], 0));
+      race_wait_idle(20000, "the writes");
+      repeat (50) @(posedge clk);
+
+      // Stop the D2H data credits and snoop every line
+      host.clear_snoop_latency();
+      host.credit_release[2] = 0;
+      host.hold_credit[2] = 1'b1;
+      data_before = int'(host.d2h_seen[2]);
+      snoop_mark = race_snoops.size();
+      response_mark = race_responses.size();
+      for (int i = 0; i < 48; i++) begin
+        race_set("snoop_first", i % 3);
+        race_set("inject_snoop", held_lines[i]);
+      end
+      repeat (400) @(posedge clk);
+      data_seen = int'(host.d2h_seen[2]) - data_before;
+      tb_info($sformatf("%0d snoops sent, %0d answered, %0d data messages, %0d snoop credits at the host",
+                        race_snoops.size() - snoop_mark, race_responses.size() - response_mark,
+                        data_seen, host.h2d_credits[0]));
+      if (data_seen != host.d2h_slots[2])
+        tb_error($sformatf("%0d data messages left with %0d D2H data credits", data_seen,
+                           host.d2h_slots[2]));
+      if (race_snoops.size() - snoop_mark != 48)
+        tb_error($sformatf("%0d of 48 snoops sent", race_snoops.size() - snoop_mark));
+      if (host.h2d_credits[0] != 0)
+        tb_error($sformatf("%0d snoop credits back while 32 snoops wait for their data",
+                           host.h2d_credits[0]));
+      if (host.snoop_latency_max > 40)
+        tb_error($sformatf("a snoop response took %0d cycles with the data channel held",
+                           host.snoop_latency_max));
+
+      // Release credits one at a time with gaps, then at random, then all
+      for (int i = 0; i < 16; i++) begin
+        host.credit_release[2] = 1;
+        repeat (1 + i % 4) @(posedge clk);
+      end
+      for (int i = 0; i < 200; i++) begin
+        host.credit_release[2] = $urandom_range(1);
+        @(posedge clk);
+      end
+      race_wait_credits(2000);
+
+      // SnpCur to the other lines, 40 ahead of their completion, while data credits come
+      // back in two cycles of five
+      next_line = 48;
+      done_mark = race_snoops_done;
+      for (int i = 0; i < 600; i++) begin
+        while (next_line < held_lines.size() &&
+               longint'(next_line - 48) - (race_snoops_done - done_mark) < 40) begin
+          race_set("snoop_first", SNP_CUR);
+          race_set("inject_snoop", held_lines[next_line]);
+          next_line++;
+        end
+        host.credit_release[2] = $urandom_range(4) < 2;
+        @(posedge clk);
+      end
+      host.hold_credit[2] = 1'b0;
+      race_wait_credits(2000);
+      foreach (held_lines[i]) race_wait_free(held_lines[i], 2000, "the held snoop data");
+      tb_info($sformatf("slowest response %0d cycles", host.snoop_latency_max));
+      if (host.snoop_latency_max > 40)
+        tb_error($sformatf("a snoop response took %0d cycles with the data channel held",
+                           host.snoop_latency_max));
+    end
+
+    // Misses that evict modified victims in one bank, in consecutive cycles
+    "race_dirty_misses_back_to_back": begin
+      int misses;
+      int sets[$];
+      longint evictions;
+      longint reads[$];
+
+      // Clean victims of the read-back send CleanEvictNoData, so the model sees them leave
+      apb.write(REG_CTRL, CLEAN_NODATA << 1);
+      count = 0;
+      for (int gap = 0; gap < 4; gap++)
+      for (int group = 2; group <= 8; group *= 2) begin
+        misses = group;
+        sets.delete();
+        for (int n = 0; n < misses; n++) begin
+          sets.push_back(2 * (count % (SETS / 2)));
+          for (int t = 0; t <= WAYS; t++) chx_model_add_line(pool_line(t, sets[n]));
+          count++;
+        end
+        tb_info($sformatf("%0d read misses %0d cycles apart on modified sets of bank 0 from set %0d",
+                          misses, gap, sets[0]));
+        foreach (sets[n])
+        for (int t = 0; t < WAYS; t++) axi.issue(line_burst(1'b1, pool_line(t, sets[n]), 0));
+        race_wait_idle(20000, "the writes that fill the sets");
+        repeat (20) @(posedge clk);
+
+        // Issue the misses together, so the port accepts them back to back
+        evictions = race_stat("host_evictions", 0);
+        reads.delete();
+        foreach (sets[n]) begin
+          first = new(1'b0, axi_id_t'(n), addr_t'(pool_line(WAYS, sets[n])) << LINE_OFFSET_W, 0,
+                      6, AXI_BURST_INCR);
+          axi.issue(first);
+          reads.push_back(pool_line(WAYS, sets[n]));
+          repeat (gap) @(posedge clk);
+        end
+        race_wait_idle(4000, "the misses");
+        foreach (reads[n]) race_wait_free(reads[n], 2000, "the miss");
+        if (race_stat("host_evictions", 0) != evictions + misses)
+          tb_error($sformatf("%0d misses on full modified sets sent %0d evictions", misses,
+                             race_stat("host_evictions", 0) - evictions));
+        foreach (reads[n])
+        if (race_stat("line_requests", reads[n]) == 0 ||
+            race_stat("line_last_request", reads[n]) != D2H_RD_SHARED)
+          tb_error($sformatf("read miss on %h sent no RdShared", reads[n]));
+
+        // Read every line of the sets back, so each write-back is checked by a refill
+        foreach (sets[n])
+        for (int t = 0; t < WAYS; t++) axi.issue(line_burst(1'b0, pool_line(t, sets[n]), 0));
+        race_wait_idle(20000, "the reads of the victims");
+      end
+    end
+
+    // Reads offered in the first cycles after a reset
+    "race_reset_first_reads": begin
+      longint accepted;
+      longint requests_before[$];
+      axi_burst bursts[$];
+      int delay;
+      int reads;
+
+      race_watch = 1'b0;
+      for (int round = 0; round < 12; round++) begin
+        delay = round % 4;
+        reads = 2 + round % 3 * 3;
+        bursts.delete();
+        requests_before.delete();
+
+        // Some modified lines, so the reset drops traffic and cached data
+        for (int n = 0; n < 4; n++) axi.issue(line_burst(1'b1, pool_line(round % 9, 16 + n), 0));
+        repeat (10) @(posedge clk);
+        tb_info($sformatf("reset round %0d: %0d reads offered from cycle %0d after reset", round,
+                          reads, delay));
+        axi.hold_ar_in_reset = delay == 0;
+        #0.7;
+        rst_n = 1'b0;
+        repeat (3 + round) @(posedge clk);
+        @(negedge clk);
+        for (int n = 0; n < reads; n++) begin
+          first = new(1'b0, axi_id_t'(n), addr_t'(pool_line(round % 9, n)) << LINE_OFFSET_W, 0, 6,
+                      AXI_BURST_INCR);
+          bursts.push_back(first);
+          requests_before.push_back(race_stat("line_requests", pool_line(round % 9, n)));
+          if (delay == 0) axi.issue(first);
+        end
+        rst_n = 1'b1;
+        axi.hold_ar_in_reset = 1'b0;
+        repeat (delay) @(posedge clk);
+        if (delay != 0) foreach (bursts[n]) axi.issue(bursts[n]);
+        @(posedge clk);
+        #0.1;
+        if (delay == 0 && !axi_ar_valid)
+          tb_error("the first read was not offered in the cycle after reset");
+        if (axi.reset_accepts != 0) tb_error("an AXI ready was high in reset");
+        wait_link();
+        race_wait_idle(4000, "the reads after reset");
+
+        // No read is accepted before the credits are advertised, and each misses once
+        foreach (bursts[n]) begin
+          accepted = bursts[n].accept_cycle;
+          if (accepted < host.link_up_cycle)
+            tb_error($sformatf("read %0d accepted in cycle %0d, before link-up in cycle %0d", n,
+                               accepted, host.link_up_cycle));
+          if (race_stat("line_requests", pool_line(round % 9, n)) != requests_before[n] + 1)
+            tb_error($sformatf("read of %h after reset sent %0d requests",
+                               pool_line(round % 9, n),
+                               race_stat("line_requests", pool_line(round % 9, n)) -
+                               requests_before[n]));
+        end
+        tb_info($sformatf("link up in cycle %0d, reads accepted from cycle %0d",
+                          host.link_up_cycle, bursts[0].accept_cycle));
+      end
+    end
+
+    // Host answers a fixed time after a request that a replayed access sends
+    "race_replay_answer": begin
+      int grant_states[2];
+
+      grant_states = '{GO_S, GO_I};
+      count = 0;
+      for (int latency = 0; latency < 6; latency++)
+      for (int extra = 0; extra <= 2; extra += 2)
+      foreach (grant_states[g]) begin
+        line = pool_line(count / 32, count % 32);
+        count++;
+        tb_info($sformatf("line %h: read granted %0d with six accesses waiting, host latency %0d and %0d",
+                          line, grant_states[g], latency, latency + extra));
+        race_set("hold_go", line);
+        race_grant(line, H2D_GO, grant_states[g]);
+        axi.issue(line_burst(1'b0, line, 0));
+        race_wait_stat("line_requests", line, 1, 2000, "read request");
+        for (int n = 0; n < 6; n++) begin
+          second = new(n % 2 == 0, axi_id_t'(8 + n), addr_t'(line) << LINE_OFFSET_W, 0, 6,
+                       AXI_BURST_INCR);
+          if (n % 2 == 0) fill_write(second, 50);
+          axi.issue(second);
+        end
+        repeat (40) @(posedge clk);
+
+        // The replayed write sends a second request, answered at the set latency
+        race_set("latency_min", latency);
+        race_set("latency_max", latency);
+        race_set("data_latency_min", latency + extra);
+        race_set("data_latency_max", latency + extra);
+        race_set("release_go", line);
+        race_wait_idle(4000, "the waiting accesses");
+        race_wait_free(line, 2000, "the second request");
+        race_set("latency_min", 0);
+        race_set("latency_max", 0);
+        race_set("data_latency_min", 0);
+        race_set("data_latency_max", 0);
+        if (race_stat("line_requests", line) != 2)
+          tb_error($sformatf("read of %h granted %0d with writes waiting sent %0d requests, expected 2",
+                             line, grant_states[g], race_stat("line_requests", line)));
+        if (grant_states[g] == GO_S && race_stat("line_last_request", line) != D2H_RD_OWN_NO_DATA)
+          tb_error($sformatf("write waiting on %h granted S sent request %0d, not RdOwnNoData", line,
+                             race_stat("line_last_request", line)));
+      end
+    end
+
+    // Misses in bank 0 while the host holds every eviction, so the victim buffer fills
+    "race_victim_buffer_full": begin
+      int sets[$];
+      int misses;
+      longint evictions;
+      longint held_evictions;
+
+      apb.write(REG_CTRL, CLEAN_NODATA << 1);
+      count = 0;
+      for (int round = 0; round < 3; round++) begin
+        misses = 12 + 6 * round;
+        sets.delete();
+        for (int n = 0; n < 2 * misses; n++) begin
+          sets.push_back(2 * (count % (SETS / 2)));
+          for (int t = 0; t <= WAYS; t++) chx_model_add_line(pool_line(t, sets[n]));
+          count++;
+        end
+        tb_info($sformatf("round %0d: %0d misses on modified sets of bank 0 with the evictions held, %0d more at the release",
+                          round, misses, misses));
+        foreach (sets[n])
+        for (int t = 0; t < WAYS; t++) axi.issue(line_burst(1'b1, pool_line(t, sets[n]), 0));
+        race_wait_idle(40000, "the writes that fill the sets");
+        repeat (20) @(posedge clk);
+        foreach (sets[n])
+        for (int t = 0; t < WAYS; t++) race_set("hold_start", pool_line(t, sets[n]));
+
+        // The first misses take every victim buffer entry of the bank, the rest wait
+        evictions = race_stat("host_evictions", 0);
+        for (int n = 0; n < misses; n++) begin
+          first = new(1'b0, axi_id_t'(n), addr_t'(pool_line(WAYS, sets[n])) << LINE_OFFSET_W, 0, 6,
+                      AXI_BURST_INCR);
+          axi.issue(first);
+        end
+        repeat (300) @(posedge clk);
+        held_evictions = race_stat("host_evictions", 0) - evictions;
+        tb_info($sformatf("%0d evictions requested while the host holds them", held_evictions));
+        if (held_evictions == 0 || held_evictions > misses)
+          tb_error($sformatf("%0d misses on full modified sets sent %0d evictions", misses,
+                             held_evictions));
+
+        // Release the evictions while more misses arrive
+        foreach (sets[n])
+        for (int t = 0; t < WAYS; t++) race_set("release_start", pool_line(t, sets[n]));
+        for (int n = misses; n < 2 * misses; n++) begin
+          first = new(1'b0, axi_id_t'(n), addr_t'(pool_line(WAYS, sets[n])) << LINE_OFFSET_W, 0, 6,
+                      AXI_BURST_INCR);
+          axi.issue(first);
+        end
+        race_wait_idle(8000, "the misses");
+        foreach (sets[n]) race_wait_free(pool_line(WAYS, sets[n]), 2000, "the miss");
+        if (race_stat("host_evictions", 0) != evictions + 2 * misses)
+          tb_error($sformatf("%0d misses on full modified sets sent %0d evictions", 2 * misses,
+                             race_stat("host_evictions", 0) - evictions));
+        foreach (sets[n])
+        if (race_stat("line_last_request", pool_line(WAYS, sets[n])) != D2H_RD_SHARED)
+          tb_error($sformatf("read miss on %h sent no RdShared", pool_line(WAYS, sets[n])));
+
+        // Read the victims back, which checks their write-back data
+        foreach (sets[n])
+        for (int t = 0; t < WAYS; t++) axi.issue(line_burst(1'b0, pool_line(t, sets[n]), 0));
+        race_wait_idle(40000, "the reads of the victims");
+      end
+    end
+
+    // Grant and data of a request with waiting accesses, 0 to 10 cycles apart in either order
+    "race_answer_sweep": begin
+      int states[2];
+      longint slverr_before;
+      longint slverr_seen;
+
+      states = '{GO_ERR, GO_E};
+      count = 0;
+      foreach (states[g])
+      for (int data_first = 0; data_first < 2; data_first++)
+      for (int delay = 0; delay <= 10; delay++) begin
+        line = pool_line(count / 32, count % 32);
+        count++;
+        tb_info($sformatf("line %h: %s %0d cycles before the %s, six accesses waiting", line,
+                          data_first ? "data" : "grant", delay, data_first ? "grant" : "data"));
+        slverr_before = chx_model_stat("axi_slverr_reads", 0) +
+            chx_model_stat("axi_slverr_writes", 0);
+        race_set("hold_go", line);
+        race_set("hold_data", line);
+        race_grant(line, H2D_GO, states[g]);
+        axi.issue(line_burst(1'b0, line, 0));
+        race_wait_stat("line_requests", line, 1, 2000, "read request");
+        for (int n = 0; n < 6; n++) begin
+          second = new(n % 2 == 1, axi_id_t'(8 + n), addr_t'(line) << LINE_OFFSET_W, 0, 6,
+                       AXI_BURST_INCR);
+          if (n % 2 == 1) fill_write(second, 50);
+          axi.issue(second);
+        end
+        repeat (40) @(posedge clk);
+        if (data_first) begin
+          race_set("release_data", line);
+          repeat (delay) @(posedge clk);
+          race_set("release_go", line);
+        end else if (delay == 0) begin
+          race_set("release_data", line);
+          race_set("release_go", line);
+        end else begin
+          race_set("data_delay", delay);
+          race_set("data_after_go", line);
+          race_set("release_go", line);
+        end
+        race_wait_idle(4000, "the accesses on the request");
+        race_wait_free(line, 2000, "the request");
+        slverr_seen = chx_model_stat("axi_slverr_reads", 0) +
+            chx_model_stat("axi_slverr_writes", 0) - slverr_before;
+        cq = race_line_cqid[line];
+        tb_info($sformatf("line %h: grant in cycle %0d, data in %0d, %0d SLVERR", line,
+                          race_grant_cycle[cq], race_fill_cycle[cq], slverr_seen));
+
+        // GO-Err fails the read and every access waiting on it; GO-E serves them all
+        if (slverr_seen != (states[g] == GO_ERR ? 7 : 0))
+          tb_error($sformatf("line %h granted %0d: %0d of 7 accesses answered SLVERR", line,
+                             states[g], slverr_seen));
+        if (race_stat("line_requests", line) != 1)
+          tb_error($sformatf("line %h granted %0d: %0d requests while the accesses waited", line,
+                             states[g], race_stat("line_requests", line)));
       end
     end
 
