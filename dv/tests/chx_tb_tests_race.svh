@@ -895,6 +895,8 @@ endtask
     // Snoop data held by the D2H data channel while 32 snoops wait in bank 0
     "race_snoop_data_held": begin
       longint held_lines[$];
+      longint other_lines[$];
+      longint both_lines[$];
       longint done_mark;
       int data_before;
       int data_seen;
@@ -902,8 +904,12 @@ endtask
 
       for (int t = 0; t < WAYS; t++)
       for (int o = 0; o < 32; o += 2) held_lines.push_back(pool_line(t, o));
-      tb_info($sformatf("make %0d lines of bank 0 modified", held_lines.size()));
+      for (int t = 0; t < WAYS; t++)
+      for (int o = 1; o < 32; o += 2) other_lines.push_back(pool_line(t, o));
+      tb_info($sformatf("make %0d lines of bank 0 and %0d of bank 1 modified", held_lines.size(),
+                        other_lines.size()));
       foreach (held_lines[i]) axi.issue(line_burst(1'b1, held_lines[i], 0));
+      foreach (other_lines[i]) axi.issue(line_burst(1'b1, other_lines[i], 0));
       race_wait_idle(20000, "the writes");
       repeat (50) @(posedge clk);
 
@@ -960,9 +966,29 @@ endtask
         host.credit_release[2] = $urandom_range(4) < 2;
         @(posedge clk);
       end
+      race_wait_credits(2000);
+
+      // The same with the modified lines of both banks in turn, so the banks' queues compete
+      for (int i = 0; i < other_lines.size(); i++) begin
+        both_lines.push_back(other_lines[i]);
+        if (48 + i < held_lines.size()) both_lines.push_back(held_lines[48 + i]);
+      end
+      next_line = 0;
+      done_mark = race_snoops_done;
+      for (int i = 0; i < 1000; i++) begin
+        while (next_line < both_lines.size() &&
+               longint'(next_line) - (race_snoops_done - done_mark) < 40) begin
+          race_set("snoop_first", SNP_CUR);
+          race_set("inject_snoop", both_lines[next_line]);
+          next_line++;
+        end
+        host.credit_release[2] = $urandom_range(4) < 2;
+        @(posedge clk);
+      end
       host.hold_credit[2] = 1'b0;
       race_wait_credits(2000);
       foreach (held_lines[i]) race_wait_free(held_lines[i], 2000, "the held snoop data");
+      foreach (other_lines[i]) race_wait_free(other_lines[i], 2000, "the held snoop data");
       tb_info($sformatf("slowest response %0d cycles", host.snoop_latency_max));
       if (host.snoop_latency_max > 40)
         tb_error($sformatf("a snoop response took %0d cycles with the data channel held",
