@@ -471,8 +471,10 @@ coherent write-back after reset.
      - any local copy is dropped silently, WrInv
 
 Every accelerator write line operation to a read-shared-only or streaming
-region sends its own WrInv, in the order the operations were accepted, and
-its data carries exactly that operation's strobes.
+region sends its own WrInv, and its data carries exactly that operation's
+strobes. WrInvs to one line leave in the order their operations were
+accepted. Requests to different lines, WrInvs included, may leave in any
+order.
 
 Clean victims follow the clean-victim field: dropped silently (reset
 value), CleanEvictNoData, or CleanEvict (with data) for E and
