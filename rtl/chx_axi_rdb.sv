@@ -54,6 +54,9 @@ module chx_axi_rdb
   logic [RDB_ENTRIES-1:0] head;
   logic [RDB_ENTRIES-1:0] eligible;
   logic [RDB_ENTRIES-1:0] priority_mask;
+  logic [SelectGroups-1:0] group_above;
+  logic [SelectGroups-1:0] group_same;
+  logic [SelectGroupSize-1:0] member_above;
   rdb_index_t last_winner_q;
   logic masked_found;
   rdb_index_t masked_index;
@@ -140,10 +143,23 @@ module chx_axi_rdb
   assign select_fire = select_found && credit_ok;
 
   // Keep the last winner and favour the entries above it. The mask is decoded from the register
-  // in the cycle of use, beside the head logic, to keep it off the end of the select path.
-  assign priority_mask[0] = 1'b0;
-  for (genvar entry = 1; entry < RDB_ENTRIES; entry++) begin : gen_mask
-    assign priority_mask[entry] = IndexWidth'(entry) > last_winner_q;
+  // in the cycle of use, beside the head logic, to keep it off the end of the select path. It is
+  // decoded by group and member, so each bit of the winner drives a few compares only.
+  always_comb begin
+    for (int unsigned group = 0; group < SelectGroups; group++) begin
+      group_above[group] = SelectGroupIndexWidth'(group) > last_winner_q[IndexWidth-1-:
+                                                                        SelectGroupIndexWidth];
+      group_same[group] = SelectGroupIndexWidth'(group) == last_winner_q[IndexWidth-1-:
+                                                                         SelectGroupIndexWidth];
+    end
+    for (int unsigned member = 0; member < SelectGroupSize; member++) begin
+      member_above[member] = SelectGroupWidth'(member) > last_winner_q[SelectGroupWidth-1:0];
+    end
+  end
+
+  for (genvar entry = 0; entry < RDB_ENTRIES; entry++) begin : gen_mask
+    assign priority_mask[entry] = group_above[entry/SelectGroupSize] ||
+        (group_same[entry/SelectGroupSize] && member_above[entry%SelectGroupSize]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
