@@ -23,9 +23,13 @@ module chx_ctrl_vlog
   logic [PointerW-1:0] read_pointer_q;
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_d;
+  logic [CountW-1:0] count_kept;
+  logic [CountW-1:0] count_popped;
   // room_q[k] is set while at least k + 1 entries are free
   logic [INPUTS-1:0] room_q;
   logic [INPUTS-1:0] room_d;
+  logic [INPUTS-1:0] room_kept;
+  logic [INPUTS-1:0] room_popped;
   logic [31:0] overflow_q;
   logic [InputCountW-1:0] pushed;
   logic [InputCountW-1:0] lost;
@@ -64,16 +68,22 @@ module chx_ctrl_vlog
     end
   end
 
+  // Form the count and room flags with and without a pop
+  // The pop comes from the register bus input late in the cycle, so it only picks one of the two.
   assign pop = pop_i && (count_q != '0);
-  assign count_d = count_q + CountW'(pushed) - CountW'(pop);
+  assign count_kept = count_q + CountW'(pushed);
+  assign count_popped = count_kept - 1'b1;
+  assign count_d = pop ? count_popped : count_kept;
   assign write_position_d = rotate(write_position_q, pushed);
 
-  // Keep the room flags ready for the next cycle
   always_comb begin
     for (int unsigned free = 0; free < INPUTS; free++) begin
-      room_d[free] = (32'(count_d) + free + 1) <= VLOG_ENTRIES;
+      room_kept[free] = (32'(count_kept) + free + 1) <= VLOG_ENTRIES;
+      room_popped[free] = (32'(count_popped) + free + 1) <= VLOG_ENTRIES;
     end
   end
+
+  assign room_d = pop ? room_popped : room_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
