@@ -29,7 +29,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/gatesim.mk
 
-.PHONY: help ci ci-test ci-coverage lint lint-design lint-checkers lint-common test elab \
+.PHONY: help ci ci-coverage lint lint-design lint-checkers lint-common test elab \
   elab-common coverage coverage-build formal mutants model synth pnr pnr-unit gatesim clean
 
 help:
@@ -47,13 +47,10 @@ help:
 	@echo "make gatesim     smoke test and reset from unknown state on the synthesized netlist"
 	@echo "make model, mutants"
 
-ci: lint ci-test elab mutants ci-coverage
+ci: lint test elab mutants ci-coverage
 
-# Build the coverage testbenches beside the tests and run the proofs beside coverage, because
-# the builds and the proofs leave most cores idle for much of their time
-ci-test:
-	@$(MAKE) --no-print-directory -j2 test coverage-build
-
+# Run the proofs beside coverage, because the coverage builds and the proofs leave most cores
+# idle for much of their time. The tests run alone, since their limit is in wall-clock time.
 ci-coverage:
 	@$(MAKE) --no-print-directory -j2 coverage formal
 
