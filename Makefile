@@ -38,7 +38,7 @@ help:
 	@echo "make test        every test in $(TEST_LIST) (TESTS=regex selects by name)"
 	@echo "make elab        synthesis front end on the whole design"
 	@echo "make coverage    every test under Verilator: line, branch and functional coverage"
-	@echo "make coverage-build   the coverage testbenches alone, as CI builds them beside make test"
+	@echo "make coverage-build   the coverage testbenches alone"
 	@echo "make formal      SymbiYosys proofs of formal/*.sby"
 	@echo "make lint-common, make elab-common   the same checks on rtl/common alone"
 	@echo "make synth       synthesis and timing at the slow corner (SYNTH_TOP=unit for one unit)"
