@@ -9,6 +9,7 @@
     "mut_flush_snoop_storm": test_mut_flush_snoop_storm();
     "mut_tracker_reserve": test_mut_tracker_reserve();
     "mut_tracker_reserve_evict": test_mut_tracker_reserve_evict();
+    "mut_tracker_evict_waiters": test_mut_tracker_evict_waiters();
 
 `else
 
@@ -276,6 +277,57 @@ task automatic test_mut_tracker_reserve_evict();
                        limit));
   if (evictions < AtLimit)
     tb_error($sformatf("only %0d dirty evictions with the requests at their limit", evictions));
+  axi.wait_idle();
+  finish_test();
+endtask
+
+// Aim for a tracker where every entry waits: bank 1 only, so bank 0's eviction offer stays
+// idle. Eight dirty misses fill bank 1's half of the victim buffer and a read of each victim
+// joins its eviction, so every eviction's replay misses into a full dirty set. Then dirty
+// read and write misses, single lines so the AR and AW tables hold enough of them, take most
+// of the entries that new operations may hold and wait for victim buffer entries. Every
+// access must still complete.
+task automatic test_mut_tracker_evict_waiters();
+  localparam int Sets = 16;
+  localparam int Tags = 22;
+  localparam int Joined = VB_BANK_ENTRIES;
+  localparam int Latency = 400;
+  longint first = MutBase + 40'h2_0000 + 1;
+  int limit = TRK_ENTRIES - TRK_EVICT_RESERVE;
+  int issued = 0;
+
+  sys_model(0, 0, 2, 20, 0);
+  for (int set = 0; set < Sets; set++)
+  for (int tag = 0; tag < Tags; tag++) chx_model_add_line(first + longint'(tag) * SETS + 2 * set);
+  axi.watchdog_cycles = 40 * Latency;
+  sys_start();
+
+  tb_info($sformatf("make every way of %0d bank-1 sets dirty", Sets));
+  for (int tag = 0; tag < WAYS; tag++)
+  for (int set = 0; set < Sets; set++)
+  axi.issue(sys_burst(1'b1, first + longint'(tag) * SETS + 2 * set, 0, 100, tag));
+  axi.wait_idle();
+
+  void'(chx_model_set("latency_min", Latency));
+  void'(chx_model_set("latency_max", Latency));
+  tb_info($sformatf("%0d dirty misses, each followed by a read of its victim", Joined));
+  for (int set = 0; set < Joined; set++) begin
+    axi.issue(sys_burst(1'b0, first + longint'(WAYS) * SETS + 2 * set, 0, 0, set));
+    repeat (4) @(posedge clk);
+    axi.issue(sys_burst(1'b0, first + 2 * set, 0, 0, 16 + set));
+  end
+  repeat (40) @(posedge clk);
+
+  tb_info("dirty read and write misses up to the limit of new operations");
+  for (int tag = WAYS; tag < Tags && issued < limit; tag++)
+  for (int set = Joined; set < Sets && issued < limit; set++) begin
+    bit is_write = issued < AXI_WR_OUTSTANDING;
+    axi.issue(sys_burst(is_write, first + longint'(tag) * SETS + 2 * set, 0, 100,
+                        is_write ? issued : 2 * Joined + issued % (AXI_IDS - 2 * Joined)));
+    issued++;
+  end
+  repeat (Latency / 2) @(posedge clk);
+  $display("MEASURE evict_waiters_reads_open %0d", mut_reads_open);
   axi.wait_idle();
   finish_test();
 endtask
