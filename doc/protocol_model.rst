@@ -496,7 +496,10 @@ specification of the host interface.
    for one line.
 #. An operation that waited on an eviction replays as a new lookup when the
    eviction completes. The first replay misses and sends the request, and
-   the others join its entry.
+   the others join its entry. The model gives that request an entry of its
+   own, while the RTL sends it on the eviction's entry, which keeps one entry
+   for the line. The known issues describe what this does to the eviction
+   reserve.
 #. The host sends no fill for a line while a snoop to that line is
    unanswered, which is the second snoop rule seen from the bank.
 
