@@ -2,7 +2,10 @@
 
 module chx_axi_rdb
   import chx_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = RDB_ENTRIES,
+    parameter int unsigned IDS = AXI_IDS
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     output logic       [BANKS-1:0] free_valid_o,
@@ -22,38 +25,40 @@ module chx_axi_rdb
     output logic                   idle_o
 );
 
-  localparam int unsigned IndexWidth = RDB_IDX_W;
+  localparam int unsigned IndexWidth = $clog2(ENTRIES);
+  localparam int unsigned IdWidth = $clog2(IDS);
   localparam int unsigned OutputDepth = 3;
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
   localparam logic [OutputCountWidth-1:0] OutputCredits = OutputCountWidth'(OutputDepth);
 
-  localparam int unsigned SelectGroupSize = 8;
-  localparam int unsigned SelectGroups = RDB_ENTRIES / SelectGroupSize;
+  // Keep two groups or more, so a small pool still has a group index
+  localparam int unsigned SelectGroupSize = (ENTRIES >= 16) ? 8 : 2;
+  localparam int unsigned SelectGroups = ENTRIES / SelectGroupSize;
   localparam int unsigned SelectGroupWidth = $clog2(SelectGroupSize);
   localparam int unsigned SelectGroupIndexWidth = $clog2(SelectGroups);
 
   typedef logic [IndexWidth-1:0] rdb_index_t;
 
   // Slot state
-  logic [RDB_ENTRIES-1:0] free_q;
-  logic [RDB_ENTRIES-1:0] free_d;
-  logic [RDB_ENTRIES-1:0] present_q;
-  logic [RDB_ENTRIES-1:0] present_d;
-  logic [RDB_ENTRIES-1:0] error_q;
-  logic [RDB_ENTRIES-1:0] error_d;
-  logic [RDB_ENTRIES-1:0] pending_q;
-  logic [RDB_ENTRIES-1:0] pending_d;
-  logic [RDB_ENTRIES-1:0] old_q;
-  logic [RDB_ENTRIES-1:0] old_mask;
-  axi_id_t id_q[RDB_ENTRIES];
-  logic [RDB_ENTRIES-1:0] last_q;
-  logic [RDB_ENTRIES-1:0] bank_q;
+  logic [ENTRIES-1:0] free_q;
+  logic [ENTRIES-1:0] free_d;
+  logic [ENTRIES-1:0] present_q;
+  logic [ENTRIES-1:0] present_d;
+  logic [ENTRIES-1:0] error_q;
+  logic [ENTRIES-1:0] error_d;
+  logic [ENTRIES-1:0] pending_q;
+  logic [ENTRIES-1:0] pending_d;
+  logic [ENTRIES-1:0] old_q;
+  logic [ENTRIES-1:0] old_mask;
+  axi_id_t id_q[ENTRIES];
+  logic [ENTRIES-1:0] last_q;
+  logic [ENTRIES-1:0] bank_q;
   rdb_index_t alloc_index;
 
   // Ordering and selection
-  logic [RDB_ENTRIES-1:0] head;
-  logic [RDB_ENTRIES-1:0] eligible;
-  logic [RDB_ENTRIES-1:0] priority_mask;
+  logic [ENTRIES-1:0] head;
+  logic [ENTRIES-1:0] eligible;
+  logic [ENTRIES-1:0] priority_mask;
   rdb_index_t last_winner_q;
   logic masked_found;
   rdb_index_t masked_index;
@@ -74,7 +79,7 @@ module chx_axi_rdb
   logic output_push_ready;
   logic [OutputCountWidth-1:0] output_count;
 
-  assign alloc_index = alloc_slot_i;
+  assign alloc_index = rdb_index_t'(alloc_slot_i);
 
   // Pick one head whose data is here, round robin from above the last winner
   assign eligible = present_q & head;
@@ -82,7 +87,7 @@ module chx_axi_rdb
 
   // Find the lowest request in two levels, of groups and within a group
   for (genvar view = 0; view < 2; view++) begin : gen_first
-    logic [RDB_ENTRIES-1:0] request;
+    logic [ENTRIES-1:0] request;
     logic [SelectGroups-1:0] group_request;
     logic [SelectGroupWidth-1:0][SelectGroups-1:0] member_index;
     logic group_found;
@@ -142,7 +147,7 @@ module chx_axi_rdb
   // Keep the last winner and favour the entries above it. The mask is decoded from the register
   // in the cycle of use, beside the head logic, to keep it off the end of the select path.
   assign priority_mask[0] = 1'b0;
-  for (genvar entry = 1; entry < RDB_ENTRIES; entry++) begin : gen_mask
+  for (genvar entry = 1; entry < ENTRIES; entry++) begin : gen_mask
     assign priority_mask[entry] = IndexWidth'(entry) > last_winner_q;
   end
 
@@ -155,13 +160,13 @@ module chx_axi_rdb
   end
 
   chx_axi_order_list #(
-      .ENTRIES(RDB_ENTRIES),
-      .IDS    (AXI_IDS)
+      .ENTRIES(ENTRIES),
+      .IDS    (IDS)
   ) u_order (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .append_valid_i(alloc_valid_i),
-      .append_id_i   (alloc_id_i),
+      .append_id_i   (IdWidth'(alloc_id_i)),
       .append_entry_i(alloc_index),
       .pop_valid_i   (select_fire),
       .pop_entry_i   (select_index),
@@ -171,14 +176,14 @@ module chx_axi_rdb
   // Free slot offer
   logic offer_valid_q;
   rdb_index_t offer_index_q;
-  logic [RDB_ENTRIES-1:0] offer_onehot_q;
-  logic [RDB_ENTRIES-1:0] free_after_alloc;
+  logic [ENTRIES-1:0] offer_onehot_q;
+  logic [ENTRIES-1:0] free_after_alloc;
   logic keep_found;
   rdb_index_t keep_index;
-  logic [RDB_ENTRIES-1:0] keep_onehot;
+  logic [ENTRIES-1:0] keep_onehot;
   logic next_found;
   rdb_index_t next_index;
-  logic [RDB_ENTRIES-1:0] next_onehot;
+  logic [ENTRIES-1:0] next_onehot;
 
   // Keep only the reads of before the drain; the mask is ready before the allocation arrives
   assign old_mask = drain_active_i ? old_q : '1;
@@ -202,9 +207,9 @@ module chx_axi_rdb
     end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (bank_axi_rdb_valid_i[bank]) begin
-        present_d[bank_axi_rdb_i[bank].slot] = 1'b1;
-        error_d[bank_axi_rdb_i[bank].slot]   = bank_axi_rdb_i[bank].error;
-        pending_d[bank_axi_rdb_i[bank].slot] = 1'b0;
+        present_d[rdb_index_t'(bank_axi_rdb_i[bank].slot)] = 1'b1;
+        error_d[rdb_index_t'(bank_axi_rdb_i[bank].slot)]   = bank_axi_rdb_i[bank].error;
+        pending_d[rdb_index_t'(bank_axi_rdb_i[bank].slot)] = 1'b0;
       end
     end
   end
@@ -231,7 +236,8 @@ module chx_axi_rdb
   assign free_after_alloc = free_q & ~offer_onehot_q;
 
   chx_axi_first_free #(
-      .N(RDB_ENTRIES)
+      .N    (ENTRIES),
+      .GROUP(SelectGroupSize)
   ) u_keep_first (
       .in_i    (free_q),
       .found_o (keep_found),
@@ -240,7 +246,8 @@ module chx_axi_rdb
   );
 
   chx_axi_first_free #(
-      .N(RDB_ENTRIES)
+      .N    (ENTRIES),
+      .GROUP(SelectGroupSize)
   ) u_next_first (
       .in_i    (free_after_alloc),
       .found_o (next_found),
@@ -265,7 +272,7 @@ module chx_axi_rdb
   end
 
   assign free_valid_o = {BANKS{offer_valid_q}};
-  assign free_slot_o = {BANKS{offer_index_q}};
+  assign free_slot_o = {BANKS{slot_t'(offer_index_q)}};
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
@@ -283,13 +290,13 @@ module chx_axi_rdb
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ram
     chx_ram_1r1w #(
-        .DEPTH(RDB_ENTRIES),
+        .DEPTH(ENTRIES),
         .WIDTH(LINE_W)
     ) u_ram (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .write_i        (bank_axi_rdb_valid_i[bank]),
-        .write_address_i(bank_axi_rdb_i[bank].slot),
+        .write_address_i(rdb_index_t'(bank_axi_rdb_i[bank].slot)),
         .write_data_i   (bank_axi_rdb_i[bank].data),
         .read_i         (read_enable),
         .read_address_i (select_index),

@@ -34,7 +34,6 @@ package chx_pkg;
   localparam int unsigned FILL_ENTRIES = 16;
   localparam int unsigned FILL_IDX_W = 4;
   localparam int unsigned RDB_ENTRIES = 128;
-  localparam int unsigned RDB_IDX_W = 7;
   localparam int unsigned WDB_ENTRIES = 64;
   localparam int unsigned SLOT_W = 7;
   localparam int unsigned SNP_DATA_FIFO_DEPTH = SNP_ENTRIES;
