@@ -142,11 +142,11 @@ module chx_axi_split_props
     end
   end
 
-  // Count the cycles without an issue in which a slot is offered and both banks take lines
+  // Count the cycles without an issue in which a slot is offered and no bank holds back a line
   logic path_cycle;
   logic [WaitWidth-1:0] wait_q;
 
-  assign path_cycle = slot_valid_i == '1 && op_ready_i == '1 && !drain_active_i;
+  assign path_cycle = slot_valid_i == '1 && (op_valid & ~op_ready_i) == '0 && !drain_active_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

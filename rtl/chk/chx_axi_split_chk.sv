@@ -28,6 +28,7 @@ module chx_axi_split_chk
     input logic                     burst_error_i,
     input axi_id_t                  current_id,
     input logic    [     BANKS-1:0] slot_valid_i,
+    input logic    [     BANKS-1:0] op_valid_o,
     input logic    [     BANKS-1:0] op_ready_i,
     input logic                     drain_active_i
 );
@@ -86,8 +87,8 @@ module chx_axi_split_chk
     end
   end
 
-  // Count the cycles without an issue in which every bank has a slot and takes lines
-  assign path_cycle = slot_valid_i == '1 && op_ready_i == '1 && !drain_active_i;
+  // Count the cycles without an issue in which every bank has a slot and none holds back a line
+  assign path_cycle = slot_valid_i == '1 && (op_valid_o & ~op_ready_i) == '0 && !drain_active_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,6 +186,7 @@ bind chx_axi_split chx_axi_split_chk #(
     .burst_error_i   (burst_error_i),
     .current_id      (current_q.id),
     .slot_valid_i    (slot_valid_i),
+    .op_valid_o      (op_valid_o),
     .op_ready_i      (op_ready_i),
     .drain_active_i  (drain_active_i)
 );
