@@ -31,3 +31,4 @@ rtl/chk/chx_tag_pipe_inv_chk.sv
 rtl/chk/chx_snoop_engine_ref.sv
 rtl/chk/chx_snoop_engine_inv_chk.sv
 rtl/chk/chx_tracker_inv_chk.sv
+rtl/chk/chx_dcoh_snoop_latency_chk.sv

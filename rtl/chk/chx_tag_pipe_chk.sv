@@ -327,6 +327,27 @@ module chx_tag_pipe_chk
   c_snoop_data_hold :
   cover property (bank_hif_snp_data_valid_o && !hif_bank_snp_data_ready_i);
 
+  // An offered snoop waits at most two share slots and two row closures on either side
+  localparam int unsigned SnoopWait = 6;
+  localparam int unsigned SnoopWaitWidth = $clog2(SnoopWait + 2);
+
+  logic [SnoopWaitWidth-1:0] snoop_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_wait_q <= '0;
+    end else if (!(active_q && snp_bank_valid_i) || bank_snp_ready_o) begin
+      snoop_wait_q <= '0;
+    end else if (snoop_wait_q != '1) begin
+      snoop_wait_q <= snoop_wait_q + 1'b1;
+    end
+  end
+
+  a_snoop_grant_wait :
+  assert property (snoop_wait_q <= SnoopWaitWidth'(SnoopWait));
+  c_snoop_longest_wait :
+  cover property (grant_snoop && snoop_wait_q >= SnoopWaitWidth'(4));
+
 endmodule
 
 bind chx_tag_pipe chx_tag_pipe_chk u_chx_tag_pipe_chk (

@@ -1,0 +1,153 @@
+// Bank arbiter snoop wait properties
+
+module chx_tag_pipe_arb_props
+  import chx_pkg::*;
+#(
+    parameter int unsigned BOUND = 6,
+    localparam int unsigned WaitWidth = $clog2(BOUND + 2)
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       snoop_valid_i,
+    input logic [1:0] row_hit_i,
+    input logic       tag_write_request_i,
+    input logic       tracker_request_i,
+    input logic       tracker_write_class_i,
+    input logic       tracker_no_tags_i,
+    input logic       tracker_may_merge_i,
+    input logic       walk_request_i,
+    input logic       read_request_i,
+    input logic       write_request_i,
+    input logic       write_write_class_i,
+    input logic       write_may_merge_i,
+    input logic       wdb_grant_i
+);
+
+  logic active_q;
+  logic snoop_waiting;
+  logic row_closed;
+  logic grant_snoop;
+  logic grant_tracker;
+  logic grant_write;
+  logic merge_now;
+  logic [1:0] merge_q;
+  logic [1:0] merge_closed_q;
+  logic [1:0] merge_same_snoop_q;
+  logic [1:0] closing;
+
+  // Offer the snoop as the bank does, once active and while its data row is open
+  assign snoop_waiting = active_q && snoop_valid_i;
+
+  chx_tag_pipe_arb dut (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .snoop_waiting_i      (snoop_waiting),
+      .snoop_request_i      (snoop_waiting && !row_closed),
+      .tag_write_request_i  (tag_write_request_i),
+      .tracker_request_i    (tracker_request_i),
+      .tracker_write_class_i(tracker_write_class_i),
+      .tracker_no_tags_i    (tracker_no_tags_i),
+      .walk_request_i       (walk_request_i),
+      .read_request_i       (read_request_i),
+      .write_request_i      (write_request_i),
+      .write_write_class_i  (write_write_class_i),
+      .wdb_grant_i          (wdb_grant_i),
+      .wdb_request_o        (),
+      .wdb_for_tracker_o    (),
+      .grant_snoop_o        (grant_snoop),
+      .grant_tracker_o      (grant_tracker),
+      .grant_walk_o         (),
+      .grant_read_o         (),
+      .grant_write_o        (grant_write)
+  );
+
+  // Start in reset
+  logic start_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    start_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (start_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // An offered snoop stays until it is granted
+  logic snoop_valid_q;
+  logic grant_snoop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      snoop_valid_q <= 1'b0;
+      grant_snoop_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      snoop_valid_q <= snoop_valid_i;
+      grant_snoop_q <= grant_snoop;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && snoop_valid_q && !grant_snoop_q) begin
+      assume (snoop_valid_i);
+    end
+  end
+
+  // A grant that may merge closes its data row for two cycles, and the snoop may share that
+  // row. A merge to a closed row is never granted, so a merge granted while the same snoop's
+  // row was closed is on another row.
+  assign merge_now = (grant_write && write_may_merge_i) || (grant_tracker && tracker_may_merge_i);
+
+  for (genvar stage = 0; stage < 2; stage++) begin : gen_stage
+    assign closing[stage] = merge_q[stage] && row_hit_i[stage] &&
+        !(merge_closed_q[stage] && merge_same_snoop_q[stage]);
+  end
+
+  assign row_closed = snoop_valid_i && (closing != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_q <= '0;
+      merge_closed_q <= '0;
+      merge_same_snoop_q <= '0;
+    end else begin
+      merge_q <= {merge_q[0], merge_now};
+      merge_closed_q <= {merge_closed_q[0], row_closed};
+      merge_same_snoop_q <= {merge_same_snoop_q[0] && !grant_snoop, !grant_snoop};
+    end
+  end
+
+  // Count the cycles a waiting snoop is held back
+  logic [WaitWidth-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!snoop_waiting || grant_snoop) begin
+      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  // A waiting snoop is granted within the bound, whatever else the bank has to do
+  always_comb begin
+    if (rst_ni) begin
+      assert (wait_q <= WaitWidth'(BOUND));
+      if (grant_snoop) begin
+        assert (snoop_waiting);
+      end
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    if (rst_ni) begin
+      cover (grant_snoop && wait_q == WaitWidth'(BOUND));
+    end
+  end
+
+endmodule
