@@ -1,28 +1,21 @@
 [tasks]
-prove_once
-prove_bound
-cover_once
-cover_bound
+prove_once once prove
+prove_bound bound prove
+cover_once once cover
+cover_bound bound cover
 
 [options]
-prove_once: mode prove
-prove_bound: mode prove
-cover_once: mode cover
-cover_once: depth 24
-cover_bound: mode cover
-cover_bound: depth 24
+prove: mode prove
+cover: mode cover
+cover: depth 24
 
 [engines]
-prove_once: abc pdr
-prove_bound: abc pdr
-cover_once: smtbmc yices
-cover_bound: smtbmc yices
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
-prove_once: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
-cover_once: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
-prove_bound: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=4 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
-cover_bound: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=4 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
+once: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
+bound: read_slang --top chx_snoop_engine_props -G ENTRIES=2 -G BOUND=4 -G HEAD_MODEL=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_rr_arb.sv chx_snoop_engine_dispatch.sv chx_snoop_engine_rsp.sv chx_snoop_engine_rules.sv chx_snoop_engine.sv chx_snoop_engine_ref.sv chx_snoop_engine_props.sv
 prep -top chx_snoop_engine_props
 
 [files]

@@ -6,6 +6,7 @@ module chx_snoop_engine_props
     parameter int unsigned ENTRIES = 4,
     parameter int unsigned RESULT_DELAY = 3,
     parameter int unsigned BOUND = 0,
+    parameter bit HEAD_MODEL = 1'b1,
     localparam int unsigned CountWidth = $clog2(ENTRIES + 1)
 ) (
     input logic                        clk_i,
@@ -28,7 +29,8 @@ module chx_snoop_engine_props
     input logic            [BANKS-1:0] trk_snp_done_valid_i,
     input snp_idx_t        [BANKS-1:0] trk_snp_done_idx_i,
     input logic            [BANKS-1:0] trk_snp_fill_valid_i,
-    input trk_idx_t        [BANKS-1:0] trk_snp_fill_idx_i
+    input trk_idx_t        [BANKS-1:0] trk_snp_fill_idx_i,
+    input logic            [BANKS-1:0] trk_reload_i
 );
 
   logic                    snp_hif_req_ready;
@@ -240,8 +242,97 @@ module chx_snoop_engine_props
     end
   end
 
-  // The tracker names live entries only, links a snoop once behind a listed tail, and performs
-  // a list from its head
+  // Heads the tracker holds: a snoop linked to an empty list, or the successor that the engine
+  // handed back when the tracker reloaded behind the head it holds. The bank performs a list's
+  // snoops in the order it took them, so a reloaded head waits for the head it replaced.
+  logic [ENTRIES-1:0] tracker_head_q;
+  logic [ENTRIES-1:0] tracker_head_d;
+  logic [BANKS-1:0] reload_q;
+  logic [ENTRIES-1:0] reloaded_q;
+  logic [ENTRIES-1:0] reload_head;
+  logic [ENTRIES-1:0] linked_q;
+  logic [ENTRIES-1:0] linked_d;
+  logic [ENTRIES-1:0] performed_q;
+  logic [ENTRIES-1:0] waiting_q;
+  logic [ENTRIES-1:0] waiting_d;
+  snp_idx_t [ENTRIES-1:0] waiting_on_q;
+  snp_idx_t [BANKS-1:0] reload_idx_q;
+
+  always_comb begin
+    tracker_head_d = tracker_head_q & ~performed_now;
+    reload_head = '0;
+    linked_d = linked_q;
+    waiting_d = waiting_q;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (performed_now[waiting_on_q[entry]]) begin
+        waiting_d[entry] = 1'b0;
+      end
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (trk_snp_link_valid_i[bank]) begin
+        linked_d[trk_snp_link_i[bank].idx] = 1'b1;
+      end
+      if (trk_snp_link_valid_i[bank] && !trk_snp_link_i[bank].complete &&
+          (!trk_snp_link_i[bank].prev_valid || performed_now[trk_snp_link_i[bank].prev])) begin
+        tracker_head_d[trk_snp_link_i[bank].idx] = 1'b1;
+      end
+      if (reload_q[bank] && int'(snp_trk_next[bank].idx) < ENTRIES) begin
+        tracker_head_d[snp_trk_next[bank].idx] = 1'b1;
+        reload_head[snp_trk_next[bank].idx] = 1'b1;
+        waiting_d[snp_trk_next[bank].idx] = !performed_q[reload_idx_q[bank]] &&
+            !performed_now[reload_idx_q[bank]];
+      end
+    end
+    if (accept) begin
+      tracker_head_d[accept_idx] = 1'b0;
+      linked_d[accept_idx] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracker_head_q <= '0;
+      reload_q <= '0;
+      reloaded_q <= '0;
+      linked_q <= '0;
+      performed_q <= '0;
+      waiting_q <= '0;
+    end else begin
+      linked_q <= linked_d;
+      waiting_q <= waiting_d;
+      performed_q <= (performed_q | performed_now) & ~(ENTRIES'(accept) << accept_idx);
+      tracker_head_q <= tracker_head_d;
+      reload_q <= trk_reload_i;
+      reloaded_q <= (reloaded_q & ~performed_now) | reload_head;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    reload_idx_q <= trk_snp_next_idx_i;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (reload_q[bank] && int'(snp_trk_next[bank].idx) < ENTRIES) begin
+        waiting_on_q[snp_trk_next[bank].idx] <= reload_idx_q[bank];
+      end
+    end
+  end
+
+  // The tracker reloads only behind a head it holds whose successor is still waiting. A folded
+  // successor can be performed by its fill before the head.
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (trk_reload_i[bank]) begin
+          assume (HEAD_MODEL);
+          assume (tracker_head_q[trk_snp_next_idx_i[bank]] && listed[trk_snp_next_idx_i[bank]] &&
+              has_next[trk_snp_next_idx_i[bank]] && listed[next[trk_snp_next_idx_i[bank]]]);
+        end
+      end
+    end
+  end
+
+  // The tracker names live entries only, links a deferred snoop once behind a listed tail, with
+  // one link a tail in a cycle and never a complete snoop behind one. It performs a head it
+  // holds, or with the head model off, the head of the reference lists.
   always_comb begin
     if (rst_ni) begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
@@ -249,6 +340,8 @@ module chx_snoop_engine_props
         if (trk_snp_link_valid_i[bank]) begin
           assume (int'(trk_snp_link_i[bank].idx) < ENTRIES);
           assume (live[trk_snp_link_i[bank].idx] && !listed[trk_snp_link_i[bank].idx]);
+          assume (!linked_q[trk_snp_link_i[bank].idx] && deferred[trk_snp_link_i[bank].idx]);
+          assume (!(trk_snp_link_i[bank].complete && trk_snp_link_i[bank].prev_valid));
           if (trk_snp_link_i[bank].prev_valid) begin
             assume (int'(trk_snp_link_i[bank].prev) < ENTRIES);
             assume (trk_snp_link_i[bank].prev != trk_snp_link_i[bank].idx);
@@ -257,12 +350,20 @@ module chx_snoop_engine_props
           for (int unsigned other = 0; other < BANKS; other++) begin
             if (other != bank && trk_snp_link_valid_i[other]) begin
               assume (trk_snp_link_i[other].idx != trk_snp_link_i[bank].idx);
+              assume (!(trk_snp_link_i[other].prev_valid && trk_snp_link_i[bank].prev_valid &&
+                  trk_snp_link_i[other].prev == trk_snp_link_i[bank].prev));
             end
           end
         end
         if (trk_snp_done_valid_i[bank]) begin
           assume (int'(trk_snp_done_idx_i[bank]) < ENTRIES);
-          assume (listed[trk_snp_done_idx_i[bank]] && !behind[trk_snp_done_idx_i[bank]]);
+          assume (listed[trk_snp_done_idx_i[bank]]);
+          if (HEAD_MODEL) begin
+            assume (tracker_head_q[trk_snp_done_idx_i[bank]] &&
+                !waiting_q[trk_snp_done_idx_i[bank]]);
+          end else begin
+            assume (!behind[trk_snp_done_idx_i[bank]]);
+          end
         end
       end
     end
@@ -303,6 +404,13 @@ module chx_snoop_engine_props
         end
       end
 
+      // The tracker, following the successors it is handed, performs each list in link order
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (trk_snp_done_valid_i[bank]) begin
+          assert (!behind[trk_snp_done_idx_i[bank]]);
+        end
+      end
+
       // One credit for each freed entry, returned while any is owed
       assert (snp_hif_req_credit == (credits_owed != '0));
       assert (int'(credits_owed) <= ENTRIES);
@@ -325,6 +433,10 @@ module chx_snoop_engine_props
       cover (|(retire & deferred & performed_now));
       cover (|(performed_now & has_next));
       cover (|successor_known_q);
+      if (HEAD_MODEL) begin
+        cover (|(performed_now & reloaded_q));
+      end
+      cover (|(performed_now & tracker_head_q & has_next));
       if (BOUND != 0) begin
         cover (snp_hif_rsp_valid && int'(wait_count[rsp_idx]) == BOUND - 1);
       end
