@@ -339,3 +339,103 @@ stress campaign on the finished RTL added R28.
        and no longer holds the list.
      - ``stress_snoop_groups_two_lines``,
        ``random_coherent_snoop_stream_two_lines`` (pass)
+
+Eviction reserve counted with its offers
+----------------------------------------
+
+Accelerator operations took at most 118 tracker entries, not the 120 the
+architecture states, because the entries held in the two eviction offers were
+not counted in the 8-entry reserve. The reserve now counts them, which brings
+the unbalanced streaming patterns above 0.55 fills a cycle. A reviewer worked
+cases through the proposal, and through a second proposal that sent a new
+request straight to the host channel, before any RTL was written. The second
+proposal was dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R29
+     - An eviction entry whose waiter replays and misses becomes that
+       operation's request entry without passing the reserve. If every
+       eviction in flight converts this way while the request entries all wait
+       for eviction entries, and the one free entry sits in the eviction offer
+       of the other bank, no entry can make progress.
+     - high
+     - None yet. The state was not reached by any test, and the fix (the
+       first operation to join an eviction entry keeps its own request entry
+       and takes over the line when the eviction completes) is a rule change
+       listed in the known issues.
+     - ``mut_tracker_evict_waiters``, ``sys_evict_thrash``,
+       ``sys_evict_thrash_clean_nodata`` (pass, no hang reached); see the
+       known issues
+   * - R30
+     - The reserve rule was checked only with the tokens unit's own arithmetic,
+       so a wrong count could not be caught.
+     - medium
+     - ``chx_tracker_chk`` counts the entries held for accelerator operations
+       from the entry kinds and checks the 120-entry limit every cycle, with
+       entries converted by a replay counted apart.
+     - ``mut_tracker_reserve``, ``mut_tracker_reserve_evict`` (pass)
+   * - R31
+     - At the request limit, evictions get 8 entries instead of 10, which may
+       slow traffic in which every miss has a victim.
+     - low
+     - Measured with every fill into a full set. Dirty victims stay at 0.072
+       fills a cycle (the victim buffer limits them), and clean victims with
+       CleanEvictNoData go from 0.197 to 0.209.
+     - ``sys_evict_thrash``, ``sys_evict_thrash_clean_nodata`` (pass)
+   * - R32
+     - ``mut_tracker_reserve`` took its limit of 118 open requests from the
+       design.
+     - medium
+     - The test requires exactly the architecture's 120 open requests at
+       saturation, and a new test puts the last entries on misses with dirty
+       victims.
+     - ``mut_tracker_reserve``, ``mut_tracker_reserve_evict`` (pass)
+   * - R33
+     - "While more than 8 are free" did not say whether offered entries count,
+       so the architecture allowed both 118 and 120.
+     - low
+     - The architecture gives the limit as 120 entries held for accelerator
+       operations, request offers included, and offers only while more than 8
+       entries are free or offered to evictions.
+     - ``doc/architecture.rst``; ``mut_tracker_reserve`` (pass)
+   * - R34
+     - A request sent straight to the host channel when the request register
+       is empty could pass a WrInv that waits for credit, could be marked
+       sent twice, and would start at the bank result register, the start of
+       the worst timing path.
+     - high
+     - The direct request path was not built.
+     - Not applicable
+   * - R35
+     - A joined read's request could reach the host before the data of the
+       eviction it waited on.
+     - medium
+     - None needed. The eviction reports done only after the host channel
+       interface has taken its data, and the joined read then needs a full
+       bank pass, so its request leaves at least 8 cycles after the data. The
+       host model reports a request that reaches it before the data of its
+       line's eviction.
+     - ``race_join_evict_free*``, ``bank_eviction_waiters_replay``,
+       ``sys_evict_thrash`` (pass)
+   * - R36
+     - The interface did not say whether WrInvs to different lines leave in
+       acceptance order.
+     - low
+     - ``doc/interface.rst`` states that WrInvs to one line leave in
+       acceptance order and requests to different lines in any order.
+     - ``doc/interface.rst``
+   * - R37
+     - The gain claimed for the reserve change was an upper bound.
+     - low
+     - Measured: sequential and write-back 0.561, random starts 0.558,
+       5-line even bursts 0.559 fills a cycle.
+     - ``sys_stream_fill_rate``, ``sys_wb_fill_rate``,
+       ``sys_stream_fill_random``, ``sys_stream_fill_even_five`` (pass)

@@ -12,28 +12,23 @@ the requirements ask for but that has not been done is listed as well.
      - Reason
    * - Timing at 400 MHz
      - The full-size netlist before repair still has failing endpoints
-       (``make synth``: worst slack -301 ps over 3,329 endpoints,
-       against -453 ps over 15,277 before the resolve result was
-       registered). The worst paths run from the bank's result register
-       into the tracker's entry offers (-301 ps), from the tag pipe's
-       way state through victim choice into the eviction engine's entry
-       registers (-216 ps) and its own state register (-213 ps), from
-       the set register into the pending tag writes (-209 ps), from the
-       drain range register into the read data buffer flags (-125 ps),
-       and from the APB request into the drain range register (-117 ps).
-       Two attempts were made on the tracker and on the accelerator
-       port. Slack before repair moves by up to a few hundred ps between
-       runs with small RTL changes, because the synthesis tool trades
-       slack for area. The estimate with layout wires meets the clock
-       with 35 ps of slack.
-   * - Streaming fill rate of unbalanced bursts
-     - ``sys_stream_fill_random`` (1 to 16 lines at random starts) and
-       ``sys_stream_fill_even_five`` (5-line bursts on even lines)
-       sustain 0.549 fills a cycle against the required 0.55, and are
-       listed known failures. The read data buffer no longer limits them
-       (a 256-slot trial gave the same figure). The limit is the
-       tracker's 120 request entries over a fill loop of about 218
-       cycles. Sequential bursts and write-back mode reach 0.556.
+       (``make synth``: worst slack -188 ps, total -6,957 ps over 129
+       endpoints, against -221 ps over 726 on the RTL before the timing
+       changes of the tracker entries, the tracker offers, the tag pipe's
+       pending tag writes, the read buffer's round-robin mask and the
+       violation log). The worst paths run from the read buffer's order list
+       pop register into the read stage and its round-robin pointer
+       (-188 ps), from the tracker's offer registers into its own refill
+       count (-129 ps), from the tag pipe's way state through victim choice
+       into the pending tag writes (-98 ps), from the tracker entries
+       through the same-cycle completion pick into the issue arbiter
+       (-85 ps), from the B order list into the B register (-30 ps) and from
+       the APB request into the drain range register (-11 ps). Slack before
+       repair moves by up to a few hundred ps between runs, because the
+       synthesis tool trades slack for area. The estimate with layout wires
+       meets the clock with 67 ps of slack. Later changes gave the read
+       buffer a size parameter for the proofs, with the same logic at its
+       default.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
        misses to that row, the worst snoop response measured is 38
@@ -68,19 +63,32 @@ the requirements ask for but that has not been done is listed as well.
        unit netlists. The port clock latency of the layout constraints
        is set per unit (``syn/README.rst``), and the tracker will need
        its own value once its clock tree is known.
-   * - Tracker invariants not proved
-     - At most one request and one eviction entry a line, and a host
-       answer naming a waiting entry being applied, are checked only in
-       simulation by ``chx_tracker_inv_chk``. The tracker's completion
-       bound is neither proved nor checked.
+   * - Tracker proofs
+     - The proof that a line has at most one live entry takes the bank's
+       resolve decision from a model, so the real bank is checked only in
+       simulation (``a_one_entry_a_line`` and ``a_match_exact`` in
+       ``chx_tracker_inv_chk``). The completion bound (entries + 7 tracker
+       cycles) is proved only for read, own and upgrade entries that have a
+       read primary and no joins, deferred snoops or lost shared copies, at 2
+       entries in ``make formal`` (4 entries passed once in 450 s). Evictions
+       and WrInvs have no proved completion bound. The issue bound did not
+       close at 8 entries within 6 minutes. When an ``abc pdr`` run of the
+       issue or progress proof fails, the prover's trace conversion crashes
+       and gives no trace, so a failure must be rerun in bounded mode to see
+       one.
    * - Proof sizes and assumptions
-     - The snoop engine proofs close at two entries and assume that the
-       tracker performs each deferred snoop list from its head, so list
-       order is checked only in simulation (``a_list_order``). The snoop
-       response bound is proved for the engine alone, and the 40-cycle
-       bound at the ports is measured, not proved. One R burst per AR is
-       checked only in simulation (``chx_axi_port_inv_chk``); per-ID R
-       order is proved on the order list.
+     - The snoop engine proofs close at two entries. At three, 10 of 18
+       assertions closed in 1,000 s. List order is proved from the tracker's
+       list heads as the engine hands them back, and that the real tracker
+       keeps those heads is checked in simulation (``a_list_order``). The
+       snoop response time is proved in parts: a bank takes a waiting snoop
+       within 6 cycles (full size), and the engine alone answers within 4
+       engine cycles (two entries). The whole 40-cycle bound did not close. It
+       is checked in simulation by ``chx_dcoh_snoop_latency_chk`` and
+       measured by the latency tests. R burst accounting is proved on the
+       read split and the read data buffer at small sizes, and the two are
+       joined by argument. One R burst per AR at the ports is checked only in
+       simulation (``chx_axi_port_inv_chk``).
    * - Bank model reduced
      - The Murphi bank model has the registered resolve result, the
        bypasses, the CAM fold and the free hold, but one way and two
@@ -88,10 +96,6 @@ the requirements ask for but that has not been done is listed as well.
        because two ways and three lines ran past five minutes. It does
        not model the deferred snoop lists, which are covered by the
        tests and the snoop engine proofs only.
-   * - Snoop between a read's data and its grant
-     - No test sends SnpData or SnpInv in the window between a read's
-       data and its grant (SnpCur does reach it), so two functional bins
-       of ``make coverage`` are not hit.
    * - Checker cover points not hit
      - Nine checker cover points are not hit by any test under ``make
        coverage``. Each is listed with its reason in
@@ -101,7 +105,33 @@ the requirements ask for but that has not been done is listed as well.
        is not merged.
    * - B select timing change withdrawn
      - A B-ordering change that registered each AW before it joined its
-       ID's list and removed the round-robin ripple cleared the -66 ps
-       and -52 ps B-ordering paths in synthesis, but the B ordering
-       proof of ``make formal`` failed on it, so the proved version of
-       ``chx_axi_bresp`` is kept and those paths stay open.
+       ID's list cleared the B-ordering paths in synthesis, but the B
+       ordering proof of ``make formal`` failed on it. The proved version of
+       ``chx_axi_bresp`` is kept, and its order list pop to the B register
+       still misses by 30 ps before repair.
+   * - Replays on eviction entries bypass the eviction reserve
+     - An access that joined an eviction replays when the eviction
+       completes and, on a miss, sends its request on the eviction's own
+       entry, outside the 120-entry limit for new operations. Each such
+       replay holds one of the 8 reserved entries until its request
+       completes. If every eviction in flight did this while every other
+       entry waited for an eviction entry, and the one free entry sat in the
+       other bank's eviction offer, nothing would complete. No test has
+       reached this state (``mut_tracker_evict_waiters`` reached 96 waiting
+       entries, ``sys_evict_thrash`` and ``sys_evict_thrash_clean_nodata``
+       complete), and it is not proved impossible, so a hang is possible. The
+       intended fix is that the first access to join an eviction entry keeps
+       its own reserved request entry and takes over the line and the wait
+       list when the eviction completes, so the eviction entry returns to
+       the pool. That is a rule change that needs its own review.
+   * - Snoop list reload after a folded snoop
+     - A folded snoop can be performed by its fill before the head it was
+       linked behind. Whether the tracker can then link a new snoop behind
+       that head and be handed back a retired or reused engine entry has not
+       been checked, in proofs or in a directed test.
+   * - Accelerator accesses under a one-bank snoop storm
+     - New operations wait while snoops keep one bank busy, as the bank
+       arbitration is designed. With seed 575982 instead of its listed seed,
+       ``sys_snoop_latency_one_bank`` kept a read to the stormed bank open
+       for 5,518 cycles, over the test's 5,000-cycle watchdog. No numeric
+       completion bound for accelerator accesses is specified.
