@@ -88,17 +88,17 @@ target that measured them.
 | read hit, AR handshake to first RVALID, idle port | 8 cycles | 8 cycles | `make test`, `read_hit_latency` |
 | hits a bank sustains | one a cycle | 1.000 reads and 1.000 writes a cycle in each bank | `make test`, `sys_hit_per_bank` |
 | partial-write merges a bank sustains | one a cycle | 1.000 a cycle in each bank | `make test`, `sys_merge_rate` |
-| streaming reads, sequential 8-line bursts, 200-cycle host | at least 0.55 fills a cycle | 0.556 | `make test`, `sys_stream_fill_rate` |
-| the same in write-back mode, warm cache, silent clean victims | at least 0.55 fills a cycle | 0.556 | `make test`, `sys_wb_fill_rate` |
-| the same, bursts of 1 to 16 lines at random starts | at least 0.55 fills a cycle | 0.549, not met | `make test`, `sys_stream_fill_random` (known failure) |
-| the same, 5-line bursts on even lines, 60% in one bank | at least 0.55 fills a cycle | 0.549, not met | `make test`, `sys_stream_fill_even_five` (known failure) |
+| streaming reads, sequential 8-line bursts, 200-cycle host | at least 0.55 fills a cycle | 0.561 | `make test`, `sys_stream_fill_rate` |
+| the same in write-back mode, warm cache, silent clean victims | at least 0.55 fills a cycle | 0.561 | `make test`, `sys_wb_fill_rate` |
+| the same, bursts of 1 to 16 lines at random starts | at least 0.55 fills a cycle | 0.558 | `make test`, `sys_stream_fill_random` |
+| the same, 5-line bursts on even lines, 60% in one bank | at least 0.55 fills a cycle | 0.559 | `make test`, `sys_stream_fill_even_five` |
 | snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 14 cycles, both banks | `make test`, `sys_snoop_latency` |
 | the same with all 32 snoops kept on one bank | at most 40 cycles | 38 cycles | `make test`, `sys_snoop_latency_one_bank` |
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 38 cycles | `make test`, `sys_snoop_latency_one_row` |
 | the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 9 cycles | `make test`, `sys_snpcur_storm` |
-| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 35 ps of slack | `make synth` |
-| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -301 ps over 3,329 endpoints (tracker, tag pipe, eviction engine, accelerator port, control) | `make synth` |
-| cells, registers, area | | 546,497 cells, 96,996 registers, 137,169 um2, 81 RAM macros | `make synth` |
+| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 67 ps of slack | `make synth` |
+| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -188 ps over 129 endpoints (accelerator port, tracker, tag pipe, control, eviction engine) | `make synth` |
+| cells, registers, area | | 555,736 cells, 97,387 registers, 138,165 um2, 81 RAM macros | `make synth` |
 | unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 7 of 8 units; the tracker is not laid out | `make pnr` (figures per unit in `syn/README.rst`) |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
