@@ -125,10 +125,13 @@ the requirements ask for but that has not been done is listed as well.
        list when the eviction completes, so the eviction entry returns to
        the pool. That is a rule change that needs its own review.
    * - Snoop list reload after a folded snoop
-     - A folded snoop can be performed by its fill before the head it was
-       linked behind. Whether the tracker can then link a new snoop behind
-       that head and be handed back a retired or reused engine entry has not
-       been checked, in proofs or in a directed test.
+     - That a folded snoop can never be the successor of a list head rests on
+       the RTL's construction and on simulation, not on a proof. The tracker
+       folds a no-data snoop only while its registered snoop count is zero,
+       and links a snoop behind a tail only while that count is not zero
+       (``a_link_fold`` checks the exclusion in every top-level test). No
+       directed test runs a fold, listed snoops, the fill and then a reload
+       on one entry.
    * - Accelerator accesses under a one-bank snoop storm
      - New operations wait while snoops keep one bank busy, as the bank
        arbitration is designed. With seed 575982 instead of its listed seed,
