@@ -9,6 +9,8 @@ PNR_TARGET ?= finish
 PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_EXE ?= /usr/local/bin/laypnr
 EQ_BUDGET ?= 1800
+PYTHON_EXE ?= python3
+PNR_STAGE_TIMES = $(PYTHON_EXE) $(FLOW_HOME)/util/genElapsedTime.py -d "$$dir/logs/asap7/$$unit/base"
 
 # One unit: synthesis with stages, the flow, the report check, then the proof
 define pnr_unit
@@ -35,12 +37,18 @@ start=$$SECONDS
 if ! make -C "$$dir" -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
     DESIGN_NAME=$$unit WORK_HOME="$$dir" OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
     SYNTH_NETLIST_FILES="$$results/1_2_yosys.v" \
-    -o "$$results/1_2_yosys.v" -o "$$results/1_2_yosys.sdc" $(PNR_TARGET) >"$$dir/flow.log" 2>&1; then
+    -o "$$results/1_2_yosys.v" -o "$$results/1_2_yosys.sdc" $(PNR_TARGET) 2>&1 |
+    awk -v file="$$dir/flow.log" -v unit=$$unit \
+      '{ print > file } /^Running .*, stage / { printf "pnr: %s, %s %s\n", unit, strftime("%H:%M:%S"), $$NF; fflush() }'; then
   echo "pnr: FAIL $$unit, the flow stopped after $$((SECONDS - start)) s"
   grep -E '^\[ERROR|^Error|Error:' "$$dir/flow.log" | tail -n 5 || tail -n 10 "$$dir/flow.log"
+  $(PNR_STAGE_TIMES) || true
   exit 1
 fi
 echo "pnr: $$unit, flow done in $$((SECONDS - start)) s"
+
+# Show the time and peak memory of every stage
+$(PNR_STAGE_TIMES) | tee "$$dir/stages.txt"
 
 # Prove the routed netlist against the RTL
 status=0
