@@ -38,8 +38,8 @@ if ! make -C "$$dir" -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONF
     DESIGN_NAME=$$unit WORK_HOME="$$dir" OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
     SYNTH_NETLIST_FILES="$$results/1_2_yosys.v" \
     -o "$$results/1_2_yosys.v" -o "$$results/1_2_yosys.sdc" $(PNR_TARGET) 2>&1 |
-    awk -v file="$$dir/flow.log" -v unit=$$unit \
-      '{ print > file } /^Running .*, stage / { printf "pnr: %s, %s %s\n", unit, strftime("%H:%M:%S"), $$NF; fflush() }'; then
+    tee "$$dir/flow.log" | { grep --line-buffered -E '^Running .*, stage ' || true; } |
+    while read -r line; do echo "pnr: $$unit, $$(date +%T) $${line##* }"; done; then
   echo "pnr: FAIL $$unit, the flow stopped after $$((SECONDS - start)) s"
   grep -E '^\[ERROR|^Error|Error:' "$$dir/flow.log" | tail -n 5 || tail -n 10 "$$dir/flow.log"
   $(PNR_STAGE_TIMES) || true
