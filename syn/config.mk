@@ -44,5 +44,13 @@ ifeq ($(DESIGN_NAME),chx_host_if)
 export CORE_UTILIZATION = 25
 endif
 
+# Spread the tracker, whose entries and CAM crowd the global routes. At 45% and
+# a density of 0.60 the global router still had 114,000 tracks of overflow after
+# 12 of its 30 extra iterations, 30 minutes into the stage.
+ifeq ($(DESIGN_NAME),chx_tracker)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
+
 # Report every corner and count unrouted nets at the end
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
