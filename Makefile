@@ -29,8 +29,8 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/gatesim.mk
 
-.PHONY: help ci lint lint-design lint-checkers lint-common test elab elab-common coverage \
-  formal mutants model synth pnr pnr-unit gatesim clean
+.PHONY: help ci ci-test ci-coverage lint lint-design lint-checkers lint-common test elab \
+  elab-common coverage coverage-build formal mutants model synth pnr pnr-unit gatesim clean
 
 help:
 	@echo "make ci          lint, test, elab, mutants, coverage and formal, as CI runs them"
@@ -38,6 +38,7 @@ help:
 	@echo "make test        every test in $(TEST_LIST) (TESTS=regex selects by name)"
 	@echo "make elab        synthesis front end on the whole design"
 	@echo "make coverage    every test under Verilator: line, branch and functional coverage"
+	@echo "make coverage-build   the coverage testbenches alone, as CI builds them beside make test"
 	@echo "make formal      SymbiYosys proofs of formal/*.sby"
 	@echo "make lint-common, make elab-common   the same checks on rtl/common alone"
 	@echo "make synth       synthesis and timing at the slow corner (SYNTH_TOP=unit for one unit)"
@@ -46,23 +47,34 @@ help:
 	@echo "make gatesim     smoke test and reset from unknown state on the synthesized netlist"
 	@echo "make model, mutants"
 
-ci: lint test elab mutants coverage formal
+ci: lint ci-test elab mutants ci-coverage
+
+# Build the coverage testbenches beside the tests and run the proofs beside coverage, because
+# the builds and the proofs leave most cores idle for much of their time
+ci-test:
+	@$(MAKE) --no-print-directory -j2 test coverage-build
+
+ci-coverage:
+	@$(MAKE) --no-print-directory -j2 coverage formal
 
 # Lint
 verilator_lint = $(VERILATOR) --lint-only -Wall --assert $(LINT_WAIVERS)
 slang_lint = $(SLANG) -Werror -q
 
-lint: lint-design lint-checkers
+# Run both builds at once, and Verilator beside slang in each
+lint:
+	@$(MAKE) --no-print-directory -j2 --output-sync=target lint-design lint-checkers
 
+lint-design: LINT_FILES = -f $(DESIGN_F) -f $(MACROS_F)
+lint-checkers: LINT_FILES = -f $(DESIGN_F) -f $(CHECKER_F) -f $(MACROS_F)
 lint-design: | require-design
-	@echo "lint: $(TOP) from $(DESIGN_F)"
-	$(verilator_lint) -f $(DESIGN_F) -f $(MACROS_F) --top-module $(TOP)
-	$(slang_lint) -f $(DESIGN_F) -f $(MACROS_F) --top $(TOP)
-
 lint-checkers: | require-design require-checkers
-	@echo "lint: $(TOP) with checkers from $(CHECKER_F)"
-	$(verilator_lint) -f $(DESIGN_F) -f $(CHECKER_F) -f $(MACROS_F) --top-module $(TOP)
-	$(slang_lint) -f $(DESIGN_F) -f $(CHECKER_F) -f $(MACROS_F) --top $(TOP)
+
+lint-design lint-checkers:
+	@echo "lint: $(TOP) from $(LINT_FILES)"
+	$(verilator_lint) $(LINT_FILES) --top-module $(TOP) & verilator=$$!; \
+	  status=0; $(slang_lint) $(LINT_FILES) --top $(TOP) || status=1; \
+	  wait $$verilator || status=1; exit $$status
 
 lint-common:
 	@for top in $(COMMON_TOPS); do \
@@ -94,9 +106,16 @@ elab-common:
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 3000
 
+coverage_run = TEST_LIST=$(TEST_LIST) COVERAGE_OUT=$(BUILD)/coverage JOBS=$(JOBS) TESTS='$(TESTS)' \
+  COVERAGE_TIMEOUT=$(COVERAGE_TIMEOUT) COVERAGE_TARGET=$(COVERAGE_TARGET) \
+  TEST_RESULTS=$(BUILD)/tests/results.txt dv/coverage/run.sh
+
 coverage:
-	dv/coverage/run.py --list $(TEST_LIST) --out $(BUILD)/coverage --jobs $(JOBS) \
-	  --timeout $(COVERAGE_TIMEOUT) --target $(COVERAGE_TARGET) $(if $(TESTS),--tests '$(TESTS)')
+	$(coverage_run)
+
+# The testbenches alone, which a later make coverage takes as they are unless a source changed
+coverage-build:
+	COVERAGE_BUILD_ONLY=1 $(coverage_run)
 
 # Formal proofs: every task of every formal/*.sby, each within FORMAL_TIMEOUT seconds
 SBY ?= sby
@@ -119,7 +138,8 @@ MUTANT_FLAGS ?=
 
 mutants:
 	SIMULATOR=$(SIMULATOR) dv/mutants/run.py --table $(MUTANT_TABLE) \
-	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out $(BUILD)/mutants $(MUTANT_FLAGS)
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out $(BUILD)/mutants \
+	  --durations $(BUILD)/tests/results.txt $(MUTANT_FLAGS)
 
 # Steps not yet in place
 
