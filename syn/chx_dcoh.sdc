@@ -18,6 +18,9 @@ set port_clock_latency 150
 
 # Raise it where a unit's own tree is deeper. The accelerator port's tree takes
 # 210 to 460 ps at WC, and its input hold cannot be repaired at 150 ps.
+# The tracker's tree is deeper still (380 to 410 ps at WC), but it keeps 150 ps.
+# Its worst setup paths start at its input ports, and a higher value would take
+# the same amount off them, while its input hold is repaired at 150 ps.
 set unit_port_clock_latency {chx_axi_port 200}
 
 # Clock
