@@ -29,7 +29,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/gatesim.mk
 
-.PHONY: help ci ci-test ci-coverage lint lint-design lint-checkers lint-common test elab \
+.PHONY: help ci ci-coverage lint lint-design lint-checkers lint-common test elab \
   elab-common coverage coverage-build formal mutants model synth pnr pnr-unit gatesim clean
 
 help:
@@ -38,7 +38,7 @@ help:
 	@echo "make test        every test in $(TEST_LIST) (TESTS=regex selects by name)"
 	@echo "make elab        synthesis front end on the whole design"
 	@echo "make coverage    every test under Verilator: line, branch and functional coverage"
-	@echo "make coverage-build   the coverage testbenches alone, as CI builds them beside make test"
+	@echo "make coverage-build   the coverage testbenches alone"
 	@echo "make formal      SymbiYosys proofs of formal/*.sby"
 	@echo "make lint-common, make elab-common   the same checks on rtl/common alone"
 	@echo "make synth       synthesis and timing at the slow corner (SYNTH_TOP=unit for one unit)"
@@ -47,13 +47,10 @@ help:
 	@echo "make gatesim     smoke test and reset from unknown state on the synthesized netlist"
 	@echo "make model, mutants"
 
-ci: lint ci-test elab mutants ci-coverage
+ci: lint test elab mutants ci-coverage
 
-# Build the coverage testbenches beside the tests and run the proofs beside coverage, because
-# the builds and the proofs leave most cores idle for much of their time
-ci-test:
-	@$(MAKE) --no-print-directory -j2 test coverage-build
-
+# Run the proofs beside coverage, because the coverage builds and the proofs leave most cores
+# idle for much of their time. The tests run alone, since their limit is in wall-clock time.
 ci-coverage:
 	@$(MAKE) --no-print-directory -j2 coverage formal
 
