@@ -39,11 +39,11 @@ ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
-# Keep the accelerator port's cells out of the narrow channels between its read
-# buffer macros. With a 2 um halo the router left 1,550 spacing and short
-# violations on M4 to M6 there, at pins hemmed in by the macros' obstructions.
+# Give the wires at the accelerator port's read buffer macro pins room on M4.
+# The router left 1,550 spacing and short violations there with a 2 um halo,
+# and 295 with 5 um, all at pins hemmed in by the macros' obstructions.
 ifeq ($(DESIGN_NAME),chx_axi_port)
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = 10 10
 endif
 
 # The host interface has 4,280 port bits on a small core, so its edge sets its size
