@@ -39,9 +39,24 @@ ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
+# Give the wires at the accelerator port's read buffer macro pins room on M4.
+# The router left 1,550 spacing and short violations there with a 2 um halo,
+# and 295 with 5 um, all at pins hemmed in by the macros' obstructions.
+ifeq ($(DESIGN_NAME),chx_axi_port)
+export MACRO_PLACE_HALO = 10 10
+endif
+
 # The host interface has 4,280 port bits on a small core, so its edge sets its size
 ifeq ($(DESIGN_NAME),chx_host_if)
 export CORE_UTILIZATION = 25
+endif
+
+# Spread the tracker, whose entries and CAM crowd the global routes. At 45% and
+# a density of 0.60 the global router still had 114,000 tracks of overflow after
+# 12 of its 30 extra iterations, 30 minutes into the stage.
+ifeq ($(DESIGN_NAME),chx_tracker)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 # Report every corner and count unrouted nets at the end
