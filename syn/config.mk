@@ -39,11 +39,15 @@ ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
-# Give the wires at the accelerator port's read buffer macro pins room on M4.
-# The router left 1,550 spacing and short violations there with a 2 um halo,
-# and 295 with 5 um, all at pins hemmed in by the macros' obstructions.
+# Give the wires at the accelerator port's macro pins room on M4. Those pins sit
+# on every M4 track of the macro edge, and the M2 rails of rows 2 um from the
+# edge drop via stacks to the M5 straps beside them. The router left 1,550
+# spacing and short violations at those pins with a 2 um halo, 295 with 5 um
+# and 1,599 with 10 um, so the rows now end as far from the macros as the cells.
 ifeq ($(DESIGN_NAME),chx_axi_port)
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 5 5
+export MACRO_ROWS_HALO_X = 5
+export MACRO_ROWS_HALO_Y = 5
 endif
 
 # The host interface has 4,280 port bits on a small core, so its edge sets its size
