@@ -39,15 +39,13 @@ ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
-# Give the wires at the accelerator port's macro pins room on M4. Those pins sit
-# on every M4 track of the macro edge, and the M2 rails of rows 2 um from the
-# edge drop via stacks to the M5 straps beside them. The router left 1,550
-# spacing and short violations at those pins with a 2 um halo, 295 with 5 um
-# and 1,599 with 10 um, so the rows now end as far from the macros as the cells.
+# Spread the accelerator port's macros and keep cells further from their pins.
+# Those pins sit on every M4 track of the macro edge, and at 35% with a 2 um
+# halo the router left 1,550 spacing and short violations at them. A 5 um halo
+# left 295, a 10 um halo 1,599, and rows ending 5 um from the macros 328.
 ifeq ($(DESIGN_NAME),chx_axi_port)
+export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 5 5
-export MACRO_ROWS_HALO_X = 5
-export MACRO_ROWS_HALO_Y = 5
 endif
 
 # The host interface has 4,280 port bits on a small core, so its edge sets its size
