@@ -39,13 +39,14 @@ ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
-# Spread the accelerator port's macros and keep cells further from their pins.
-# Those pins sit on every M4 track of the macro edge, and at 35% with a 2 um
-# halo the router left 1,550 spacing and short violations at them. A 5 um halo
-# left 295, a 10 um halo 1,599, and rows ending 5 um from the macros 328.
+# Keep the accelerator port's cells further from its macro pins, which sit on
+# every M4 track of the macro edge. At 35% with a 2 um halo the router left
+# 1,550 spacing and short violations at those pins. A 5 um halo left 295, a
+# 10 um halo 1,599, rows ending 5 um from the macros 328, and 30% with a 5 um
+# halo 1,326.
 ifeq ($(DESIGN_NAME),chx_axi_port)
-export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 5 5
+export PLACE_DENSITY = 0.50
 endif
 
 # The host interface has 4,280 port bits on a small core, so its edge sets its size
