@@ -40,13 +40,12 @@ export CORE_UTILIZATION = 35
 endif
 
 # Keep the accelerator port's cells further from its macro pins, which sit on
-# every M4 track of the macro edge. At 35% with a 2 um halo the router left
-# 1,550 spacing and short violations at those pins. A 5 um halo left 295, a
-# 10 um halo 1,599, rows ending 5 um from the macros 328, and 30% with a 5 um
-# halo 1,326.
+# every M4 track of the macro edge. The unit does not route on the current RTL.
+# At 35% the router left 1,550 spacing and short violations at those pins with
+# a 2 um halo, 295 with 5 um and 1,599 with 10 um. Rows ending 5 um from the
+# macros (328), 30% (1,326) and a density of 0.50 (1,290) did not help either.
 ifeq ($(DESIGN_NAME),chx_axi_port)
 export MACRO_PLACE_HALO = 5 5
-export PLACE_DENSITY = 0.50
 endif
 
 # The host interface has 4,280 port bits on a small core, so its edge sets its size
