@@ -39,11 +39,13 @@ ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
-# Give the wires at the accelerator port's read buffer macro pins room on M4.
-# The router left 1,550 spacing and short violations there with a 2 um halo,
-# and 295 with 5 um, all at pins hemmed in by the macros' obstructions.
+# Keep the accelerator port's cells further from its macro pins, which sit on
+# every M4 track of the macro edge. The unit does not route on the current RTL.
+# At 35% the router left 1,550 spacing and short violations at those pins with
+# a 2 um halo, 295 with 5 um and 1,599 with 10 um. Rows ending 5 um from the
+# macros (328), 30% (1,326) and a density of 0.50 (1,290) did not help either.
 ifeq ($(DESIGN_NAME),chx_axi_port)
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 5 5
 endif
 
 # The host interface has 4,280 port bits on a small core, so its edge sets its size
