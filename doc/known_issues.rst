@@ -53,16 +53,31 @@ the requirements ask for but that has not been done is listed as well.
        keep the eviction open for data it may never receive. The
        protocol model raised this, and the subset has no message for it
        yet.
-   * - Tracker not laid out
-     - ``make pnr`` lays out seven units, which pass. ``chx_tracker``
-       (about 260,000 cells) has not been laid out, because its timing
-       rework was not final and a layout of its size did not fit in the
-       time available. The whole design is not laid out, no DRC or LVS
-       beyond the router's own checks has been run on the GDS, and the
-       netlist tests run on the synthesized netlist, not on the routed
-       unit netlists. The port clock latency of the layout constraints
-       is set per unit (``syn/README.rst``), and the tracker will need
-       its own value once its clock tree is known.
+   * - Tracker misses setup in layout
+     - ``chx_tracker`` routes with no DRC violation and meets hold at both
+       corners, but misses setup at WC by 28.9 ps on 9 endpoints
+       (``make pnr-unit``, second attempt, at 30% utilization). The paths run
+       from the bank's done and upgrade-lost indexes into the done candidate
+       of ``chx_tracker_tokens`` and through the offer refill into its refill
+       count, and from the data message tag and the pull done index into the
+       entry registers. Each carries 270 to 620 ps of hold buffers, because
+       the tracker's clock tree (about 450 ps at WC) is far deeper than the
+       150 ps port clock latency, so an RTL change is needed. The first
+       attempt, at the common 45% utilization, was stopped after 1 h 45 min
+       in global routing with no progress on its overflow.
+   * - Accelerator port does not route
+     - ``chx_axi_port`` passed on the RTL before its read data buffers were
+       shared between the banks. On the current RTL the router leaves 295 or
+       more M4 spacing and short violations at the read buffer macro pins in
+       every one of six attempts with wider macro halos, spread rows and
+       lower utilization, and the flow then stops at extraction. A placement
+       of its macros by hand is the next step.
+   * - Whole design not laid out
+     - The layout runs unit by unit (``syn/README.rst``). The tracker alone
+       took 61 minutes and 6.4 GB, so the whole design (about 556,000 cells)
+       was not attempted. No DRC or LVS beyond the router's own checks has
+       been run on the GDS, and the netlist tests run on the synthesized
+       netlist, not on the routed unit netlists.
    * - Tracker proofs
      - The proof that a line has at most one live entry takes the bank's
        resolve decision from a model, so the real bank is checked only in
