@@ -112,12 +112,18 @@ the requirements ask for but that has not been done is listed as well.
        not model the deferred snoop lists, which are covered by the
        tests and the snoop engine proofs only.
    * - Checker cover points not hit
-     - Nine checker cover points are not hit by any test under ``make
+     - Ten checker cover points are not hit by any test under ``make
        coverage``. Each is listed with its reason in
-       ``dv/coverage/cover_points``. Seven are rare timings that no test
-       aims at yet, one needs a snoop beyond the host's credits, and one
-       is reached only by the two listed known failures, whose coverage
-       is not merged.
+       ``dv/coverage/cover_points``. Seven are rare timings that directed
+       tests aim at without reaching them, one needs a snoop beyond the
+       host's 32 credits, one is a write split that loses a cycle only for a
+       write data slot offered right after an AW, and one is a replay on an
+       eviction entry while accelerator operations hold all 120 entries.
+   * - CI time
+     - ``make ci`` took 2,759 s (46 minutes) on 8 cores in the last clean
+       run, against the aim of half an hour. The tests run twice, in the
+       simulator and in Verilator for coverage, and the longest snoop latency
+       tests take several minutes in each.
    * - B select timing change withdrawn
      - A B-ordering change that registered each AW before it joined its
        ID's list cleared the B-ordering paths in synthesis, but the B

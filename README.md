@@ -99,28 +99,29 @@ target that measured them.
 | clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 67 ps of slack | `make synth` |
 | clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -188 ps over 129 endpoints (accelerator port, tracker, tag pipe, control, eviction engine) | `make synth` |
 | cells, registers, area | | 555,736 cells, 97,387 registers, 138,165 um2, 81 RAM macros | `make synth` |
-| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 7 of 8 units; the tracker is not laid out | `make pnr` (figures per unit in `syn/README.rst`) |
+| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 28.9 ps, and the accelerator port does not route | `make pnr-unit` (figures per unit in `syn/README.rst`) |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
-The synthesis figures were measured with a B-ordering change in the
-accelerator port that was later withdrawn because its proof failed (see the
-known issues). The unit layouts were run before the tracker and snoop engine
-redesign landed, and the netlist tests on the synthesized design before it.
+The synthesis figures were measured on the RTL with every timing change, and
+the layout and netlist figures on the commits that `syn/README.rst` gives for
+each unit.
 
-`make test` runs 202 tests: 200 pass, and the two unbalanced streaming
-fill-rate tests are listed known failures. `make coverage` runs every listed
-test under Verilator and measured 99.3% of RTL lines (2,639 of 2,657) and
-99.1% of branches (3,142 of 3,169), 321 of 330 checker cover points and 124
-of 159 functional bins, each item not hit listed with its reason in
-`dv/coverage/`. `make formal` proves 21 tasks at the reduced sizes given in
-[formal/README.rst](formal/README.rst). `make mutants` kills 28 of the 30
-planted faults of `dv/mutants/mutants.rst` and two are waived with their
-reasons. `make model` passes its 16 runs: the message and bank models hold, and
-each relaxed message-model variant and each bank model with a bypass, the CAM
-fold or the free hold switched off finds its violation
-(`doc/protocol_model.rst`).
+`make test` runs 215 tests, and every one passes. `make coverage` runs every listed test
+under Verilator and measured 99.3% of RTL lines (2,678 of 2,696) and 99.2% of
+branches (3,185 of 3,212), 336 of 346 checker cover points and 126 of 159
+functional bins, each item not hit listed with its reason in `dv/coverage/`.
+`make formal`
+proves 40 tasks at the reduced sizes given in
+[formal/README.rst](formal/README.rst), and the known issues say which
+properties are proved only in parts or checked only in simulation. `make
+mutants` kills 28 of the 30 planted faults of `dv/mutants/mutants.rst` and two
+are waived with their reasons. `make model` passed its 16 runs when the models
+last changed: the message and bank models hold, and each relaxed message-model variant and each
+bank model with a bypass, the CAM fold or the free hold switched off finds its
+violation (`doc/protocol_model.rst`).
 
-Release 1.0 is not claimed. The netlist timing before repair, the tracker's
-layout, the streaming fill rate of unbalanced bursts and the tracker proofs
-are still open. The open items are in
+Release 1.0 is not claimed. A hang is possible when replays on eviction
+entries use up the eviction reserve, the tracker misses setup at WC in its
+layout, the accelerator port does not route, and the netlist before repair
+still misses the clock. The open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
