@@ -366,9 +366,39 @@ drops the data when the discard-enable bit is set and the data is clean or
 was taken by a snoop, and otherwise sends it as for GO_WritePull. A discard
 directive for dirty data that no snoop took is also logged. Each eviction
 request gets exactly one answer, and the data message, if any, follows it.
-After GO_WritePull_Drop the host must still be ready to accept the data
-message, because the device sends it unless it honored the discard and the
-link carries no message that says the discard was honored.
+
+The link carries no message that says a discard was honored. The host's home
+agent knows instead from configuration: system software programs the home
+agent with the device's discard-enable bit (``CTRL`` bit 0) and changes the
+bit in both only while the device has no eviction outstanding, for example
+after a global flush or before ``link_ready_o`` rises. The home agent then
+knows from its own records whether a data message follows
+GO_WritePull_Drop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Discard enable
+     - Eviction
+     - Data message after GO_WritePull_Drop
+   * - clear
+     - any with data
+     - sent, as for GO_WritePull
+   * - set
+     - CleanEvict
+     - none
+   * - set
+     - DirtyEvict, and the device answered a snoop to the line with
+       RspIFwdM or RspSFwdM since the host's last E or M grant of the line
+       to it
+     - none
+   * - set
+     - DirtyEvict otherwise
+     - sent, and the discard is logged as a violation
+
+The last row holds because a line leaves M only through such a snoop or an
+eviction, and the host sends no grant while a snoop to the line is
+unanswered.
 
 A WrInv gets GO_WritePull, and the device then sends the accelerator's data
 with its strobes as the byte mask. The AXI write's B is returned after the

@@ -47,12 +47,6 @@ the requirements ask for but that has not been done is listed as well.
        accepting snoops while two or more snoop-rule reports wait, so a
        host that keeps breaking the snoop rules sees its snoops wait for
        the reports.
-   * - An honored discard is not signalled to the host
-     - After GO_WritePull_Drop the host cannot tell from the link
-       whether the device dropped the data or will send it, so it must
-       keep the eviction open for data it may never receive. The
-       protocol model raised this, and the subset has no message for it
-       yet.
    * - Tracker misses setup in layout
      - ``chx_tracker`` routes with no DRC violation and meets hold at both
        corners, but misses setup at WC by 28.9 ps on 9 endpoints

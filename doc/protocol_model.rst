@@ -113,8 +113,11 @@ The model keeps the cost of a run down as follows:
 * Byte masks and partial writes are not modelled. A write replaces the line.
 * Reset, credits and the link-ready handshake are not modelled.
 * The host's wait on a discard ends when the device has taken
-  GO_WritePull_Drop and sent no data. The link carries no completion for a
-  discard, so the host must be prepared to take the data if it comes.
+  GO_WritePull_Drop and sent no data, and the host takes the data if it
+  comes. The model does not check the home agent's own prediction of the
+  data from the discard-enable setting, which :doc:`interface` specifies.
+  The testbench's host model makes that prediction and fails a test on data
+  it did not predict or on predicted data that never arrives.
 * The two addresses share no device resource other than ``PENDING_MAX``. The
   write-back and read-shared addresses are each checked exhaustively on their
   own, and the run with both addresses is bounded at a depth of 12 rules.
@@ -461,10 +464,10 @@ specification of the host interface.
    set, and the host must ignore bogus data.
 #. The host does not write the RspVFwdV copy into memory. The dirty victim
    still owns the line, and its write-back carries valid data.
-#. After GO_WritePull_Drop the host must still accept a write-back data
-   message for that eviction, because the device sends the data when it
-   does not honor the discard. The link has no completion message for an
-   honored discard.
+#. The link has no completion message for an honored discard. The home
+   agent is given the device's discard-enable setting by configuration and
+   knows from its own records whether data follows GO_WritePull_Drop
+   (:doc:`interface`, "Requests and grants").
 #. After a silent clean drop the host's directory still lists the device.
    The device answers the host's snoops RspIHitI, and the host treats
    RspIHitI from a recorded E owner as a clean line (memory is current).
