@@ -11,15 +11,19 @@ module chx_find_first #(
 );
 
   // Mark the bits that have a set bit below them
+  // The prefix OR takes log2(N) doubling steps, because synthesis keeps a bit-by-bit chain as a
+  // chain (about 1 ns over 64 bits). Each step runs downward to read the previous step's values.
   logic [N-1:0] lower_set;
-  logic seen_below;
+  logic [N-1:0] seen_up_to;
 
   always_comb begin
-    seen_below = 1'b0;
-    for (int unsigned bit_index = 0; bit_index < N; bit_index++) begin
-      lower_set[bit_index] = seen_below;
-      seen_below = seen_below || in_i[bit_index];
+    seen_up_to = in_i;
+    for (int unsigned span = 1; span < N; span = span * 2) begin
+      for (int unsigned bit_index = N - 1; bit_index >= span; bit_index--) begin
+        seen_up_to[bit_index] = seen_up_to[bit_index] || seen_up_to[bit_index-span];
+      end
     end
+    lower_set = seen_up_to << 1;
   end
 
   assign onehot_o = in_i & ~lower_set;

@@ -17,7 +17,6 @@ module chx_rr_arb #(
   logic [N-1:0] priority_mask_q;
   logic [N-1:0] priority_mask_d;
   logic priority_mask_enable;
-  logic granted_below;
   logic [N-1:0] masked_request;
   logic masked_found;
   logic [IndexWidth-1:0] masked_index;
@@ -52,11 +51,10 @@ module chx_rr_arb #(
   assign grant_valid_o = request_found;
 
   // Move the pointer past the winner
+  // Compare with the index, since a scan of the one-hot grant is kept as a chain by synthesis
   always_comb begin
-    granted_below = 1'b0;
     for (int unsigned bit_index = 0; bit_index < N; bit_index++) begin
-      priority_mask_d[bit_index] = granted_below;
-      granted_below = granted_below || grant_o[bit_index];
+      priority_mask_d[bit_index] = 32'(grant_index_o) < bit_index;
     end
   end
 
