@@ -114,12 +114,7 @@ module chx_tracker
   logic            [    ENTRIES-1:0] entry_fill_performed;
   logic            [    ENTRIES-1:0] entry_free;
   logic            [    ENTRIES-1:0] entry_free_at_done;
-
-  // Requests created by this cycle's results
-  logic            [          BANKS-1:0] new_request_valid;
-  trk_idx_t        [          BANKS-1:0] new_request_idx;
-  d2h_req_opcode_e [          BANKS-1:0] new_request_opcode;
-  line_addr_t      [          BANKS-1:0] new_request_line;
+  logic            [    ENTRIES-1:0] entry_free_on_done;
 
   // Head loads of the deferred snoop lists, one a bank
   logic            [          BANKS-1:0] snoop_reload_valid;
@@ -128,6 +123,7 @@ module chx_tracker
   // Token bookkeeping
   logic            [    ENTRIES-1:0] entry_settle;
   logic            [    ENTRIES-1:0] entry_release;
+  logic            [          BANKS-1:0] done_alone;
 
   // Issue, one a bank
   logic            [          BANKS-1:0] issue_fill_want;
@@ -379,8 +375,31 @@ module chx_tracker
         .snoop_fold_o(entry_snoop_fold[entry]),
         .fill_performed_o(entry_fill_performed[entry]),
         .free_o(entry_free[entry]),
-        .free_at_done_o(entry_free_at_done[entry])
+        .free_at_done_o(entry_free_at_done[entry]),
+        .free_on_done_o(entry_free_on_done[entry])
     );
+  end
+
+  // Find the dones whose entry no other result of either bank names
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      done_alone[bank] = 1'b1;
+      for (int unsigned other = 0; other < BANKS; other++) begin
+        // Only the entry indexes of the result are compared
+        /* verilator lint_off UNUSEDSIGNAL */
+        automatic rsv_trk_t result = bank_trk_result_i[other];
+        /* verilator lint_on UNUSEDSIGNAL */
+        automatic trk_idx_t done = bank_trk_result_i[bank].done_idx;
+        if ((result.request_valid && (result.request_idx == done)) ||
+            (result.wait_valid && (result.wait_idx == done)) ||
+            (result.evict_valid && (result.evict_idx == done)) ||
+            (result.join_valid && (result.join_idx == done)) ||
+            (result.snoop_valid && (result.snoop_trk_idx == done)) ||
+            (result.upgrade_lost_valid && (result.upgrade_lost_idx == done))) begin
+          done_alone[bank] = 1'b0;
+        end
+      end
+    end
   end
 
   // Entry offers
@@ -394,7 +413,9 @@ module chx_tracker
       .entry_settle_i              (entry_settle),
       .entry_release_i             (entry_release),
       .entry_free_i                (entry_free_at_done),
+      .entry_free_on_done_i        (entry_free_on_done),
       .done_valid_i                ({bank_trk_result_i[1].done_valid, bank_trk_result_i[0].done_valid}),
+      .done_alone_i                (done_alone),
       .done_idx_i                  ({bank_trk_result_i[1].done_idx, bank_trk_result_i[0].done_idx}),
       .trk_bank_token_valid_o      (trk_bank_token_valid_o),
       .trk_bank_token_idx_o        (trk_bank_token_idx_o),
@@ -511,16 +532,6 @@ module chx_tracker
     );
   end
 
-  // A result's own request goes before its eviction, which waits for the entry pick
-  always_comb begin
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      new_request_valid[bank]  = bank_trk_result_i[bank].request_valid;
-      new_request_idx[bank]    = bank_trk_result_i[bank].request_idx;
-      new_request_opcode[bank] = bank_trk_result_i[bank].request_opcode;
-      new_request_line[bank]   = bank_trk_result_i[bank].request_line;
-    end
-  end
-
   // Entries matched in resolve by either bank
   always_comb begin
     entry_hold = '0;
@@ -596,10 +607,7 @@ module chx_tracker
       .entry_write_pull_pending_i(entry_write_pull_pending),
       .entry_write_pull_error_i  (entry_write_pull_error),
       .entry_primary_i           (entry_primary),
-      .new_request_valid_i       (new_request_valid),
-      .new_request_idx_i         (new_request_idx),
-      .new_request_opcode_i      (new_request_opcode),
-      .new_request_line_i        (new_request_line),
+      .result_i                  (bank_trk_result_i),
       .hif_trk_rsp_valid_i       (hif_trk_rsp_valid_i),
       .hif_trk_rsp_i             (hif_trk_rsp_i),
       .hif_trk_data_valid_i      (hif_trk_data_valid_i),

@@ -119,7 +119,8 @@ module chx_tracker_entry
     output logic         snoop_fold_o,
     output logic         fill_performed_o,
     output logic         free_o,
-    output logic         free_at_done_o
+    output logic         free_at_done_o,
+    output logic         free_on_done_o
 );
 
   localparam int unsigned WriteCountWidth = 7;
@@ -244,7 +245,6 @@ module chx_tracker_entry
     return view;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-  logic entry_enable;
   logic any_event;
   logic list_empty;
   logic data_expected;
@@ -257,6 +257,7 @@ module chx_tracker_entry
   logic data_ready;
   logic free_idle;
   logic free_at_done;
+  logic free_on_done;
   logic result_event;
   logic completion_done_now;
   trk_kind_e kind_after_done;
@@ -324,14 +325,17 @@ module chx_tracker_entry
     end
   end
 
-  assign free_at_done = entry_p.valid && done_i && !result_event && !pick_i &&
+  // Report the registered part to the offers, where the done index selects it
+  assign free_on_done = entry_p.valid && !pick_i &&
       (kind_after_done == TRK_REPLAY) && (entry_p.appended == entry_p.popped) &&
       (entry_p.snoop_count == '0) &&
       !(entry_p.snoop_in_flight && !(entry_p.op_in_flight && (entry_p.op_kind == TOP_SNOOP))) &&
       !(entry_p.op_in_flight ? (completion_done_now ? (entry_p.op_kind == TOP_GRANT) :
                                                      entry_p.primary_replay) :
                                entry_p.primary_replay);
+  assign free_at_done = free_on_done && done_i && !result_event;
   assign free_at_done_o = free_at_done && !hold_i;
+  assign free_on_done_o = free_on_done && !hold_i;
 
   assign free_ready = entry_q.valid && (entry_q.kind == TRK_REPLAY) && !entry_q.op_in_flight &&
       list_empty && !snoop_pending && !entry_q.snoop_in_flight && !entry_q.primary_replay;
@@ -609,13 +613,13 @@ module chx_tracker_entry
     end
   end
 
-  assign entry_enable = any_event || free_o || (wake_i && (entry_q.kind == TRK_WAIT));
-
+  // Load every cycle, since the next state holds without an event. An enable would put the
+  // decode of every event, host tags included, in front of all the entry's bits.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
       issue_q <= issue_view(entry_t'('0));
-    end else if (entry_enable) begin
+    end else begin
       entry_q <= entry_d;
       issue_q <= issue_d;
     end

@@ -22,11 +22,8 @@ module chx_tracker_host
     input logic            [ENTRIES-1:0] entry_write_pull_error_i,
     input op_ref_t         [ENTRIES-1:0] entry_primary_i,
 
-    // Requests the resolve results create in this cycle
-    input logic       [BANKS-1:0] new_request_valid_i,
-    input trk_idx_t   [BANKS-1:0] new_request_idx_i,
-    input d2h_req_opcode_e [BANKS-1:0] new_request_opcode_i,
-    input line_addr_t [BANKS-1:0] new_request_line_i,
+    // Resolve results, for the requests they create in this cycle
+    input rsv_trk_t [BANKS-1:0] result_i,
 
     // Host channel interface
     input  logic     hif_trk_rsp_valid_i,
@@ -238,13 +235,13 @@ module chx_tracker_host
 
   // With no entry waiting to send, a request that a result creates now is sent straight from the
   // result, a cycle before its entry could be picked
-  assign direct_valid = |new_request_valid_i;
-  assign direct_bank = !new_request_valid_i[0];
+  assign direct_valid = result_i[0].request_valid || result_i[1].request_valid;
+  assign direct_bank = !result_i[0].request_valid;
   assign direct_load = !request_pick_valid && direct_valid &&
       (!request_valid_q || hif_trk_req_ready_i);
 
   assign request_sent_o = request_load || direct_load;
-  assign request_sent_idx_o = request_load ? request_pick_idx : new_request_idx_i[direct_bank];
+  assign request_sent_idx_o = request_load ? request_pick_idx : result_i[direct_bank].request_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,9 +255,9 @@ module chx_tracker_host
         request_q.line   <= entry_line_i[request_pick_idx];
       end else if (direct_load) begin
         request_valid_q  <= 1'b1;
-        request_q.opcode <= new_request_opcode_i[direct_bank];
-        request_q.cqid   <= new_request_idx_i[direct_bank];
-        request_q.line   <= new_request_line_i[direct_bank];
+        request_q.opcode <= result_i[direct_bank].request_opcode;
+        request_q.cqid   <= result_i[direct_bank].request_idx;
+        request_q.line   <= result_i[direct_bank].request_line;
       end else if (hif_trk_req_ready_i) begin
         request_valid_q <= 1'b0;
       end

@@ -76,6 +76,7 @@ module chx_tracker_issue
   logic grant_valid;
   trk_idx_t grant_idx;
   logic pick_valid;
+  logic advance;
   logic pick_direct;
   trk_idx_t pick_idx;
   logic [ENTRIES-1:0] pick_onehot;
@@ -124,7 +125,7 @@ module chx_tracker_issue
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (request),
-      .advance_i    (pick_valid && grant_valid),
+      .advance_i    (advance),
       .grant_o      (grant_onehot),
       .grant_valid_o(grant_valid),
       .grant_index_o(grant_idx)
@@ -141,6 +142,9 @@ module chx_tracker_issue
   assign pick_valid = room && !lost_any_i && (grant_valid || direct_valid_i) &&
       (!pick_fill || fill_grant_i);
   assign pick_kind = grant_valid ? kind_i[grant_idx] : kind_i[direct_idx_i];
+
+  // Advance the arbiter from its own grant, so a completion picked beside it is not on the path
+  assign advance = grant_valid && room && !lost_any_i && (!fill_read_i[grant_idx] || fill_grant_i);
   assign pick_from_list = grant_valid && from_list_i[grant_idx];
 
   always_comb begin
@@ -163,11 +167,12 @@ module chx_tracker_issue
       apply_valid_q  <= pick_valid;
       apply_onehot_q <= pick_valid ? pick_onehot : '0;
       apply_fill_q   <= pick_valid && pick_fill;
-      if (pick_valid) begin
-        apply_idx_q <= pick_idx;
-        apply_kind_q <= pick_kind;
-        apply_from_list_q <= pick_from_list;
-      end
+
+      // Load the pick's fields every cycle, since they are read only with apply_valid_q. An
+      // enable would join the host tags' short path to the index with their long one to the pick.
+      apply_idx_q <= pick_idx;
+      apply_kind_q <= pick_kind;
+      apply_from_list_q <= pick_from_list;
     end
   end
 

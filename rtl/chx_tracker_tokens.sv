@@ -13,7 +13,9 @@ module chx_tracker_tokens
     input logic [ENTRIES-1:0] entry_settle_i,
     input logic [ENTRIES-1:0] entry_release_i,
     input logic [ENTRIES-1:0] entry_free_i,
+    input logic [ENTRIES-1:0] entry_free_on_done_i,
     input logic     [BANKS-1:0] done_valid_i,
+    input logic     [BANKS-1:0] done_alone_i,
     input trk_idx_t [BANKS-1:0] done_idx_i,
 
     output logic     [BANKS-1:0] trk_bank_token_valid_o,
@@ -44,7 +46,7 @@ module chx_tracker_tokens
   logic [ENTRIES-1:0] reserved_d;
   logic [ENTRIES-1:0] taken;
   logic [ENTRIES-1:0] free_vector;
-  logic [ENTRIES-1:0] done_select[BANKS];
+  logic [BANKS-1:0] done_freeing;
   logic [BANKS-1:0] done_free;
   logic freeing;
   free_count_t free_count_q;
@@ -91,19 +93,21 @@ module chx_tracker_tokens
   end
 
   assign free_vector = ~entry_valid_i & ~reserved_q & ~offered;
-  assign freeing = |entry_free_i;
 
   // Entries that free at the done of their last operation may be offered for the next cycle
   // Only the entry named by a bank's done can free at done, so each bank's done index is a
-  // candidate of its own, after the searches, which see registered state alone.
+  // candidate of its own, after the searches, which see registered state alone. The done index
+  // only selects the entry's registered readiness and is compared with the other indexes of the
+  // results, so a result passes few gates on its way to the refill.
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      done_select[bank] = '0;
-      done_select[bank][done_idx_i[bank]] = done_valid_i[bank];
-      done_select[bank] = done_select[bank] & ~reserved_q & ~offered;
-      done_free[bank] = |(entry_free_i & done_select[bank]);
+      done_freeing[bank] = done_valid_i[bank] && done_alone_i[bank] &&
+          entry_free_on_done_i[done_idx_i[bank]];
+      done_free[bank] = done_freeing[bank] && !reserved_q[done_idx_i[bank]] &&
+          !offered[done_idx_i[bank]];
     end
   end
+  assign freeing = |done_freeing;
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < Half; bit_index++) begin
@@ -228,7 +232,7 @@ module chx_tracker_tokens
       filled_q <= '0;
       freed_q <= 1'b0;
     end else begin
-      freed_q <= freeing;
+      freed_q <= |entry_free_i;
       offer_valid_q <= offer_valid_d;
       offer_idx_q <= offer_idx_d;
       reserved_q <= reserved_d;
