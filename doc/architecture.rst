@@ -409,8 +409,13 @@ entry. Offers are distinct entries and are refilled in the cycle after
 they are taken. Note that a replay that misses sends its request on its own
 entry, even when that entry was an eviction, so the limit of 120 does not
 cover replays. An entry that frees at the done of its last operation can be
-offered for the next cycle. A request that a result creates is sent straight
-from the result when no entry waits to send one.
+offered for the next cycle. For this, each entry reports from its registers
+whether a done would free it, and the offer logic selects that report with the
+bank's done index. The done index is also compared with the other entry
+indexes of both results, because an entry that another result names in the
+same cycle does not free. A result therefore passes only a few gates before
+the offer refill. A request that a result creates is sent straight from the
+result when no entry waits to send one.
 
 The CAM compares each bank's s2 line against every live entry and returns
 the result in s3. The compare also covers the entries that the bank's result
@@ -448,8 +453,9 @@ none) it sends a tracker operation to its bank:
 
 Each bank's issue logic picks one entry a cycle. A completion that a grant or
 data message makes ready in the cycle it is accepted is picked beside the
-issue arbiter when the arbiter has no entry to offer, so the host channel
-registers do not reach the arbiter. No entry is picked in a cycle whose
+issue arbiter when the arbiter has no entry to offer. The arbiter's pointer
+moves on the arbiter's own grants only, so the host channel registers reach
+it only through the fill buffer read port that the banks share. No entry is picked in a cycle whose
 results report a lost shared copy, because that entry may be an upgrade whose
 grant was just applied and that must now wait for its data. The pick is registered and
 applied to its entry in the next cycle, where the operation is built, and the
