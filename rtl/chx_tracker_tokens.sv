@@ -53,6 +53,9 @@ module chx_tracker_tokens
   free_count_t free_count_d;
   logic [2:0] filled_q;
   logic [2:0] filled_d;
+  logic [BANKS-1:0] reserved_fill;
+  logic refill_turn_q;
+  logic refill_turn_d;
   free_count_t free_estimate;
   logic freed_q;
 
@@ -183,12 +186,15 @@ module chx_tracker_tokens
     remaining = candidate_valid;
     used = 0;
     filled_d = '0;
+    reserved_fill = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       filled_d = filled_d + 3'(offer_take[BANKS+bank]);
     end
     for (int unsigned step = 0; step < Offers; step++) begin
-      // Eviction offers are slots BANKS and up, refilled before the reserved ones
-      automatic int unsigned offer = (step + BANKS) % Offers;
+      // Eviction offers are slots BANKS and up, refilled before the reserved ones, and the
+      // reserved ones start at the bank whose turn it is, so one bank cannot take every entry
+      automatic int unsigned offer = (step < BANKS) ? step + BANKS :
+          (step - BANKS + int'(refill_turn_q)) % BANKS;
       automatic
       logic
       reserve_ok = (offer >= BANKS) || (free_estimate > free_count_t'(EVICT_RESERVE + used));
@@ -202,12 +208,17 @@ module chx_tracker_tokens
             if (offer < BANKS) begin
               used++;
               filled_d = filled_d + 1'b1;
+              reserved_fill[offer] = 1'b1;
             end
           end
         end
       end
     end
   end
+
+  // Hand the turn on while the other bank's offer stays empty
+  assign refill_turn_d = refill_turn_q ^ (reserved_fill[refill_turn_q] &&
+      !offer_valid_d[{1'b0, !refill_turn_q}]);
 
   // Count the free entries and the eviction offers for the reserve rule
   always_comb begin
@@ -231,7 +242,9 @@ module chx_tracker_tokens
       free_count_q <= '0;
       filled_q <= '0;
       freed_q <= 1'b0;
+      refill_turn_q <= 1'b0;
     end else begin
+      refill_turn_q <= refill_turn_d;
       freed_q <= |entry_free_i;
       offer_valid_q <= offer_valid_d;
       offer_idx_q <= offer_idx_d;

@@ -60,6 +60,16 @@ module chx_tracker_tokens_chk
   c_evict_only :
   cover property ((&offer_valid_q[2*BANKS-1:BANKS]) && !(|offer_valid_q[BANKS-1:0]));
 
+  // An offer left empty beside a refilled one is refilled first next time
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_turn
+    a_offer_turn :
+    assert property (reserved_filled[bank] && !offer_valid_d[BANKS-1-bank] |=>
+                     (reserved_refill |-> reserved_filled[BANKS-1-bank]));
+    c_offer_turn :
+    cover property (reserved_filled[bank] && !offer_valid_d[BANKS-1-bank] ##1
+                    reserved_refill);
+  end
+
   // Reserved entries are never live
   a_reserved_not_valid :
   assert property (!(|(reserved_q & entry_valid_i)));
