@@ -13,7 +13,9 @@ module chx_tracker_tokens
     input logic [ENTRIES-1:0] entry_settle_i,
     input logic [ENTRIES-1:0] entry_release_i,
     input logic [ENTRIES-1:0] entry_free_i,
+    input logic [ENTRIES-1:0] entry_free_on_done_i,
     input logic     [BANKS-1:0] done_valid_i,
+    input logic     [BANKS-1:0] done_alone_i,
     input trk_idx_t [BANKS-1:0] done_idx_i,
 
     output logic     [BANKS-1:0] trk_bank_token_valid_o,
@@ -44,13 +46,16 @@ module chx_tracker_tokens
   logic [ENTRIES-1:0] reserved_d;
   logic [ENTRIES-1:0] taken;
   logic [ENTRIES-1:0] free_vector;
-  logic [ENTRIES-1:0] done_select[BANKS];
+  logic [BANKS-1:0] done_freeing;
   logic [BANKS-1:0] done_free;
   logic freeing;
   free_count_t free_count_q;
   free_count_t free_count_d;
   logic [2:0] filled_q;
   logic [2:0] filled_d;
+  logic [BANKS-1:0] reserved_fill;
+  logic refill_turn_q;
+  logic refill_turn_d;
   free_count_t free_estimate;
   logic freed_q;
 
@@ -91,19 +96,21 @@ module chx_tracker_tokens
   end
 
   assign free_vector = ~entry_valid_i & ~reserved_q & ~offered;
-  assign freeing = |entry_free_i;
 
   // Entries that free at the done of their last operation may be offered for the next cycle
   // Only the entry named by a bank's done can free at done, so each bank's done index is a
-  // candidate of its own, after the searches, which see registered state alone.
+  // candidate of its own, after the searches, which see registered state alone. The done index
+  // only selects the entry's registered readiness and is compared with the other indexes of the
+  // results, so a result passes few gates on its way to the refill.
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      done_select[bank] = '0;
-      done_select[bank][done_idx_i[bank]] = done_valid_i[bank];
-      done_select[bank] = done_select[bank] & ~reserved_q & ~offered;
-      done_free[bank] = |(entry_free_i & done_select[bank]);
+      done_freeing[bank] = done_valid_i[bank] && done_alone_i[bank] &&
+          entry_free_on_done_i[done_idx_i[bank]];
+      done_free[bank] = done_freeing[bank] && !reserved_q[done_idx_i[bank]] &&
+          !offered[done_idx_i[bank]];
     end
   end
+  assign freeing = |done_freeing;
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < Half; bit_index++) begin
@@ -179,12 +186,15 @@ module chx_tracker_tokens
     remaining = candidate_valid;
     used = 0;
     filled_d = '0;
+    reserved_fill = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       filled_d = filled_d + 3'(offer_take[BANKS+bank]);
     end
     for (int unsigned step = 0; step < Offers; step++) begin
-      // Eviction offers are slots BANKS and up, refilled before the reserved ones
-      automatic int unsigned offer = (step + BANKS) % Offers;
+      // Eviction offers are slots BANKS and up, refilled before the reserved ones, and the
+      // reserved ones start at the bank whose turn it is, so one bank cannot take every entry
+      automatic int unsigned offer = (step < BANKS) ? step + BANKS :
+          (step - BANKS + int'(refill_turn_q)) % BANKS;
       automatic
       logic
       reserve_ok = (offer >= BANKS) || (free_estimate > free_count_t'(EVICT_RESERVE + used));
@@ -198,12 +208,17 @@ module chx_tracker_tokens
             if (offer < BANKS) begin
               used++;
               filled_d = filled_d + 1'b1;
+              reserved_fill[offer] = 1'b1;
             end
           end
         end
       end
     end
   end
+
+  // Hand the turn on while the other bank's offer stays empty
+  assign refill_turn_d = refill_turn_q ^ (reserved_fill[refill_turn_q] &&
+      !offer_valid_d[{1'b0, !refill_turn_q}]);
 
   // Count the free entries and the eviction offers for the reserve rule
   always_comb begin
@@ -227,8 +242,10 @@ module chx_tracker_tokens
       free_count_q <= '0;
       filled_q <= '0;
       freed_q <= 1'b0;
+      refill_turn_q <= 1'b0;
     end else begin
-      freed_q <= freeing;
+      refill_turn_q <= refill_turn_d;
+      freed_q <= |entry_free_i;
       offer_valid_q <= offer_valid_d;
       offer_idx_q <= offer_idx_d;
       reserved_q <= reserved_d;
