@@ -44,9 +44,15 @@ module chx_axi_bresp
   logic [Entries-1:0] unused_free_onehot;
 
   logic [Entries-1:0] head;
-  logic [Entries-1:0] complete;
-  logic [Entries-1:0] eligible;
+  logic [Entries-1:0] head_held;
+  logic [Entries-1:0] head_next;
+  logic [Entries-1:0] complete_q;
+  logic [Entries-1:0] complete_d;
+  logic [Entries-1:0] successor_eligible;
   logic [Entries-1:0] unused_select_onehot;
+  logic held_found;
+  entry_t held_entry;
+  entry_t successor_entry;
   logic select_found;
   entry_t select_entry;
   logic select_fire;
@@ -82,6 +88,13 @@ module chx_axi_bresp
     if (w_done_valid_i) begin
       w_done_d[w_done_entry_i] = 1'b1;
     end
+
+    // Register completion ahead of the allocation. An entry that is free now is never complete
+    // in the next cycle, which keeps the free search off these registers.
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      complete_d[entry] = !free_q[entry] && w_done_d[entry] && (remaining_d[entry] == '0);
+    end
+
     if (select_fire) begin
       free_d[select_entry] = 1'b1;
     end
@@ -95,16 +108,18 @@ module chx_axi_bresp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q   <= '1;
+      free_q <= '1;
       w_done_q <= '0;
-      error_q  <= '0;
+      error_q <= '0;
+      complete_q <= '0;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         remaining_q[entry] <= '0;
       end
     end else begin
-      free_q   <= free_d;
+      free_q <= free_d;
       w_done_q <= w_done_d;
-      error_q  <= error_d;
+      error_q <= error_d;
+      complete_q <= complete_d;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         remaining_q[entry] <= remaining_d[entry];
       end
@@ -122,35 +137,39 @@ module chx_axi_bresp
       .ENTRIES(Entries),
       .IDS    (IDS)
   ) u_order (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .append_valid_i(alloc_valid_i),
-      .append_id_i   (alloc_id_i[$clog2(IDS)-1:0]),
-      .append_entry_i(free_entry_o),
-      .pop_valid_i   (select_fire),
-      .pop_entry_i   (select_entry),
-      .head_o        (head)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .append_valid_i   (alloc_valid_i),
+      .append_id_i      (alloc_id_i[$clog2(IDS)-1:0]),
+      .append_entry_i   (free_entry_o),
+      .pop_valid_i      (select_fire),
+      .pop_entry_i      (select_entry),
+      .head_o           (head),
+      .head_held_o      (head_held),
+      .head_next_o      (head_next),
+      .head_next_entry_o(successor_entry)
   );
 
-  // Pick one complete head for B
-  for (genvar entry = 0; entry < Entries; entry++) begin : gen_complete
-    assign complete[entry] = w_done_q[entry] && (remaining_q[entry] == '0);
-  end
-  assign eligible = head & complete;
+  // Pick one complete head for B. The entry selected in the last cycle is free by now, which
+  // hides it from the held heads. A successor that the last pop uncovered is taken only when no
+  // held head is complete, to keep the successor compare off the B path.
+  assign successor_eligible = head_next & complete_q;
 
   chx_rr_arb #(
       .N(Entries)
   ) u_select (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (eligible),
+      .req_i        (head_held & complete_q & ~free_q),
       .advance_i    (select_fire),
       .grant_o      (unused_select_onehot),
-      .grant_valid_o(select_found),
-      .grant_index_o(select_entry)
+      .grant_valid_o(held_found),
+      .grant_index_o(held_entry)
   );
 
-  assign select_fire = select_found && (!b_valid_q || axi_b_ready_i);
+  assign select_found = held_found || (successor_eligible != '0);
+  assign select_entry = held_found ? held_entry : successor_entry;
+  assign select_fire  = select_found && (!b_valid_q || axi_b_ready_i);
 
   // B output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -174,6 +193,6 @@ module chx_axi_bresp
   assign axi_b_o = b_q;
 
   logic unused_bresp;
-  assign unused_bresp = ^{unused_free_onehot, unused_select_onehot};
+  assign unused_bresp = ^{unused_free_onehot, unused_select_onehot, head};
 
 endmodule

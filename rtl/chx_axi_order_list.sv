@@ -13,7 +13,10 @@ module chx_axi_order_list #(
     input  logic [EntryWidth-1:0] append_entry_i,
     input  logic                  pop_valid_i,
     input  logic [EntryWidth-1:0] pop_entry_i,
-    output logic [   ENTRIES-1:0] head_o
+    output logic [   ENTRIES-1:0] head_o,
+    output logic [   ENTRIES-1:0] head_held_o,
+    output logic [   ENTRIES-1:0] head_next_o,
+    output logic [EntryWidth-1:0] head_next_entry_o
 );
 
   // List state, with the pop of the previous cycle still to be applied
@@ -64,6 +67,19 @@ module chx_axi_order_list #(
 
   // Heads as they stand once the registered pop is applied
   assign head_o = (head_q & ~pop_onehot) | pop_successor;
+
+  // The same in two parts, for callers that hide the popped entry themselves. The held heads
+  // still include it, and the successor compare stays out of the held part.
+  assign head_held_o = head_q;
+  assign head_next_o = pop_successor;
+
+  // Encode the successor, which is one entry at most
+  always_comb begin
+    head_next_entry_o = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      head_next_entry_o |= pop_successor[entry] ? EntryWidth'(entry) : '0;
+    end
+  end
 
   // A list whose only entry leaves now counts as empty for the append. An append that links
   // behind an entry popped in this cycle is found as its successor in the next cycle.

@@ -33,9 +33,6 @@ module chx_axi_rdb
 
   // Keep two groups or more, so a small pool still has a group index
   localparam int unsigned SelectGroupSize = (ENTRIES >= 16) ? 8 : 2;
-  localparam int unsigned SelectGroups = ENTRIES / SelectGroupSize;
-  localparam int unsigned SelectGroupWidth = $clog2(SelectGroupSize);
-  localparam int unsigned SelectGroupIndexWidth = $clog2(SelectGroups);
 
   typedef logic [IndexWidth-1:0] rdb_index_t;
 
@@ -57,18 +54,23 @@ module chx_axi_rdb
 
   // Ordering and selection
   logic [ENTRIES-1:0] head;
-  logic [ENTRIES-1:0] eligible;
-  logic [ENTRIES-1:0] priority_mask;
-  logic [SelectGroups-1:0] group_above;
-  logic [SelectGroups-1:0] group_same;
-  logic [SelectGroupSize-1:0] member_above;
-  rdb_index_t last_winner_q;
+  logic [ENTRIES-1:0] head_held;
+  logic [ENTRIES-1:0] head_next;
+  logic [ENTRIES-1:0] held_eligible;
+  logic [ENTRIES-1:0] successor_eligible;
+  logic [ENTRIES-1:0] priority_mask_q;
+  logic [ENTRIES-1:0] priority_mask_d;
+  logic winner_below;
   logic masked_found;
   rdb_index_t masked_index;
-  logic request_found;
-  rdb_index_t request_index;
+  logic [ENTRIES-1:0] masked_onehot;
+  logic held_found;
+  rdb_index_t held_index;
+  logic [ENTRIES-1:0] held_onehot;
+  rdb_index_t successor_index;
   logic select_found;
   rdb_index_t select_index;
+  logic [ENTRIES-1:0] select_onehot;
   logic select_fire;
   logic credit_ok;
 
@@ -84,94 +86,55 @@ module chx_axi_rdb
 
   assign alloc_index = rdb_index_t'(alloc_slot_i);
 
-  // Pick one head whose data is here, round robin from above the last winner
-  assign eligible = present_q & head;
+  // Pick one head whose data is here, round robin from above the last winner. A slot leaves
+  // present_q as it is selected, so the held heads need no pop decode. The head that the last
+  // pop uncovered is taken only when no held head is ready, to keep the successor compare off
+  // the select path, and it joins the held heads a cycle later.
+  assign held_eligible = present_q & head_held;
+  assign successor_eligible = present_q & head_next;
   assign credit_ok = (output_count + OutputCountWidth'(load_valid_q)) < OutputCredits;
 
-  // Find the lowest request in two levels, of groups and within a group
-  for (genvar view = 0; view < 2; view++) begin : gen_first
-    logic [ENTRIES-1:0] request;
-    logic [SelectGroups-1:0] group_request;
-    logic [SelectGroupWidth-1:0][SelectGroups-1:0] member_index;
-    logic group_found;
-    logic [SelectGroupIndexWidth-1:0] group_index;
-    logic [SelectGroups-1:0] group_onehot;
-    logic [SelectGroupWidth-1:0] member;
+  chx_axi_first_free #(
+      .N    (ENTRIES),
+      .GROUP(SelectGroupSize)
+  ) u_masked_first (
+      .in_i    (held_eligible & priority_mask_q),
+      .found_o (masked_found),
+      .index_o (masked_index),
+      .onehot_o(masked_onehot)
+  );
 
-    assign request = (view == 0) ? (eligible & priority_mask) : eligible;
+  chx_axi_first_free #(
+      .N    (ENTRIES),
+      .GROUP(SelectGroupSize)
+  ) u_held_first (
+      .in_i    (held_eligible),
+      .found_o (held_found),
+      .index_o (held_index),
+      .onehot_o(held_onehot)
+  );
 
-    for (genvar group = 0; group < SelectGroups; group++) begin : gen_group
-      logic [SelectGroupSize-1:0] unused_onehot;
-      logic unused_found;
-      logic [SelectGroupWidth-1:0] index;
-
-      assign group_request[group] = |request[group*SelectGroupSize+:SelectGroupSize];
-
-      chx_find_first #(
-          .N(SelectGroupSize)
-      ) u_member_first (
-          .in_i    (request[group*SelectGroupSize+:SelectGroupSize]),
-          .found_o (unused_found),
-          .index_o (index),
-          .onehot_o(unused_onehot)
-      );
-
-      for (genvar bit_index = 0; bit_index < SelectGroupWidth; bit_index++) begin : gen_bit
-        assign member_index[bit_index][group] = index[bit_index];
-      end
-    end
-
-    chx_find_first #(
-        .N(SelectGroups)
-    ) u_group_first (
-        .in_i    (group_request),
-        .found_o (group_found),
-        .index_o (group_index),
-        .onehot_o(group_onehot)
-    );
-
-    for (genvar bit_index = 0; bit_index < SelectGroupWidth; bit_index++) begin : gen_member
-      assign member[bit_index] = |(member_index[bit_index] & group_onehot);
-    end
-
-    if (view == 0) begin : gen_masked
-      assign masked_found = group_found;
-      assign masked_index = {group_index, member};
-    end else begin : gen_all
-      assign request_found = group_found;
-      assign request_index = {group_index, member};
-    end
-  end
-
-  assign select_found = request_found;
-  assign select_index = masked_found ? masked_index : request_index;
+  assign select_found = held_found || (successor_eligible != '0);
+  assign select_index = masked_found ? masked_index : held_found ? held_index : successor_index;
+  assign select_onehot = masked_found ? masked_onehot :
+      held_found ? held_onehot : successor_eligible;
   assign select_fire = select_found && credit_ok;
 
-  // Keep the last winner and favour the entries above it. The mask is decoded from the register
-  // in the cycle of use, beside the head logic, to keep it off the end of the select path. It is
-  // decoded by group and member, so each bit of the winner drives a few compares only.
+  // Favour the slots above the last winner. The mask is registered and built from the winner's
+  // one-hot form, so no decode of the winner comes before the search.
   always_comb begin
-    for (int unsigned group = 0; group < SelectGroups; group++) begin
-      group_above[group] = SelectGroupIndexWidth'(group) > last_winner_q[IndexWidth-1-:
-                                                                        SelectGroupIndexWidth];
-      group_same[group] = SelectGroupIndexWidth'(group) == last_winner_q[IndexWidth-1-:
-                                                                         SelectGroupIndexWidth];
+    winner_below = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      priority_mask_d[entry] = winner_below;
+      winner_below = winner_below || select_onehot[entry];
     end
-    for (int unsigned member = 0; member < SelectGroupSize; member++) begin
-      member_above[member] = SelectGroupWidth'(member) > last_winner_q[SelectGroupWidth-1:0];
-    end
-  end
-
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_mask
-    assign priority_mask[entry] = group_above[entry/SelectGroupSize] ||
-        (group_same[entry/SelectGroupSize] && member_above[entry%SelectGroupSize]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_winner_q <= '1;
+      priority_mask_q <= '0;
     end else if (select_fire) begin
-      last_winner_q <= select_index;
+      priority_mask_q <= priority_mask_d;
     end
   end
 
@@ -179,14 +142,17 @@ module chx_axi_rdb
       .ENTRIES(ENTRIES),
       .IDS    (IDS)
   ) u_order (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .append_valid_i(alloc_valid_i),
-      .append_id_i   (IdWidth'(alloc_id_i)),
-      .append_entry_i(alloc_index),
-      .pop_valid_i   (select_fire),
-      .pop_entry_i   (select_index),
-      .head_o        (head)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .append_valid_i   (alloc_valid_i),
+      .append_id_i      (IdWidth'(alloc_id_i)),
+      .append_entry_i   (alloc_index),
+      .pop_valid_i      (select_fire),
+      .pop_entry_i      (select_index),
+      .head_o           (head),
+      .head_held_o      (head_held),
+      .head_next_o      (head_next),
+      .head_next_entry_o(successor_index)
   );
 
   // Free slot offer
@@ -204,16 +170,15 @@ module chx_axi_rdb
   // Keep only the reads of before the drain; the mask is ready before the allocation arrives
   assign old_mask = drain_active_i ? old_q : '1;
 
-  // Slot flags: allocate at issue, fill from the banks, free in the cycle after the select.
-  // The order list hides the selected slot from the heads meanwhile.
+  // Slot flags: allocate at issue, fill from the banks, leave present_q at the select and free
+  // in the cycle after it
   always_comb begin
     free_d = free_q;
-    present_d = present_q;
+    present_d = present_q & ~(credit_ok ? select_onehot : '0);
     error_d = error_q;
     pending_d = pending_q;
     if (load_valid_q) begin
       free_d[load_index_q] = 1'b1;
-      present_d[load_index_q] = 1'b0;
     end
     if (alloc_valid_i) begin
       free_d[alloc_index] = 1'b0;
@@ -363,6 +328,6 @@ module chx_axi_rdb
   assign idle_o = (old_q == '0);
 
   logic unused_rdb;
-  assign unused_rdb = ^{output_push_ready};
+  assign unused_rdb = ^{output_push_ready, head};
 
 endmodule

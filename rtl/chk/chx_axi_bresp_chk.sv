@@ -93,7 +93,7 @@ bind chx_axi_bresp chx_axi_bresp_chk #(
     .remaining_q   (remaining_q),
     .remaining_d   (remaining_d),
     .head          (head),
-    .complete      (complete),
+    .complete      (complete_q),
     .select_fire   (select_fire),
     .select_entry  (select_entry)
 );

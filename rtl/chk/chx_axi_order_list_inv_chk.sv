@@ -13,7 +13,10 @@ module chx_axi_order_list_inv_chk #(
     input logic [EntryWidth-1:0] append_entry_i,
     input logic                  pop_valid_i,
     input logic [EntryWidth-1:0] pop_entry_i,
-    input logic [   ENTRIES-1:0] head_o
+    input logic [   ENTRIES-1:0] head_o,
+    input logic [   ENTRIES-1:0] head_held_o,
+    input logic [   ENTRIES-1:0] head_next_o,
+    input logic [EntryWidth-1:0] head_next_entry_o
 );
 
   typedef logic [EntryWidth:0] sequence_t;
@@ -74,6 +77,16 @@ module chx_axi_order_list_inv_chk #(
   cover property (pop_valid_i && live_q[pop_entry_i] &&
       appended_q[pop_id] != popped_q[pop_id] + 1'b1);
 
+  // The held heads and the successor cover the heads, and add at most the popped entry
+  a_heads_covered :
+  assert property ((head_o & ~(head_held_o | head_next_o)) == '0);
+  a_heads_extra :
+  assert property ($onehot0((head_held_o | head_next_o) & ~head_o));
+
+  // The successor is one entry at most, and its index names it
+  a_successor_one :
+  assert property ($onehot0(head_next_o) && (head_next_o == '0 || head_next_o[head_next_entry_o]));
+
   // A list never holds more entries than there are
   a_list_size :
   assert property (append_valid_i |->
@@ -88,12 +101,15 @@ bind chx_axi_order_list chx_axi_order_list_inv_chk #(
     .ENTRIES(ENTRIES),
     .IDS    (IDS)
 ) u_chx_axi_order_list_inv_chk (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .append_valid_i(append_valid_i),
-    .append_id_i   (append_id_i),
-    .append_entry_i(append_entry_i),
-    .pop_valid_i   (pop_valid_i),
-    .pop_entry_i   (pop_entry_i),
-    .head_o        (head_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .append_valid_i   (append_valid_i),
+    .append_id_i      (append_id_i),
+    .append_entry_i   (append_entry_i),
+    .pop_valid_i      (pop_valid_i),
+    .pop_entry_i      (pop_entry_i),
+    .head_o           (head_o),
+    .head_held_o      (head_held_o),
+    .head_next_o      (head_next_o),
+    .head_next_entry_o(head_next_entry_o)
 );
