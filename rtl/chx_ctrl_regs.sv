@@ -50,6 +50,8 @@ module chx_ctrl_regs
   localparam int unsigned StatusDrainBit = 1;
   localparam int unsigned StatusFlushBit = 2;
 
+  localparam line_range_t FullRange = '{base: '0, limit: '1};
+  localparam line_range_t EmptyRange = '{base: '1, limit: '0};
   localparam logic [31:0] GeometryValue = {8'(SNP_ENTRIES), 8'(TRK_ENTRIES), 8'(SET_W), 8'(WAYS)};
 
   // Configuration and staging
@@ -67,6 +69,8 @@ module chx_ctrl_regs
   logic next_valid_q;
 
   // Command snapshot
+  logic command_mode_q;
+  logic command_flush_q;
   logic cmd_default_q;
   logic [REGION_IDX_W-1:0] cmd_entry_q;
   region_t cmd_region_q;
@@ -97,8 +101,6 @@ module chx_ctrl_regs
   logic busy;
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
-  line_range_t full_range;
-  line_range_t empty_range;
   logic command_mode;
   logic command_flush;
 
@@ -293,20 +295,14 @@ module chx_ctrl_regs
   assign busy = mode_busy_i || flush_busy_i;
   assign command_mode = write_ok && (address == REG_CMD) && write_data[CmdModeBit] && !busy;
   assign command_flush = write_ok && (address == REG_CMD) && write_data[CmdFlushBit] && !busy;
-  assign full_range.base = '0;
-  assign full_range.limit = '1;
-  assign empty_range.base = '1;
-  assign empty_range.limit = '0;
 
-  // A default-mode change can affect any line, so it drains everything. The ranges are picked
-  // by the command bit alone, without the access decode, because the sequencer takes them only
-  // with an accepted command.
+  // A default-mode change can affect any line, so it drains everything
   always_comb begin
-    start_range_o[0] = full_range;
-    start_range_o[1] = full_range;
-    if (write_data[CmdModeBit] && !cmd_target_q[TargetDefaultBit]) begin
-      start_range_o[0] = empty_range;
-      start_range_o[1] = empty_range;
+    start_range_o[0] = FullRange;
+    start_range_o[1] = FullRange;
+    if (command_mode_q && !cmd_target_q[TargetDefaultBit]) begin
+      start_range_o[0] = EmptyRange;
+      start_range_o[1] = EmptyRange;
       if (regions_q[cmd_target_q[REGION_IDX_W-1:0]].valid) begin
         start_range_o[0].base  = regions_q[cmd_target_q[REGION_IDX_W-1:0]].base;
         start_range_o[0].limit = regions_q[cmd_target_q[REGION_IDX_W-1:0]].limit;
@@ -318,22 +314,30 @@ module chx_ctrl_regs
     end
   end
 
-  assign mode_start_o  = command_mode;
-  assign flush_start_o = command_flush;
+  assign mode_start_o  = command_mode_q;
+  assign flush_start_o = command_flush_q;
 
-  // Take a snapshot of the target so later staging writes do not change a running command
+  // Start the sequencer and take a snapshot of the target a cycle after the write, so the APB
+  // decode reaches two registers only. No staging write can land in that cycle, which answers
+  // the access, and later ones leave the running command alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      command_mode_q <= 1'b0;
+      command_flush_q <= 1'b0;
       cmd_default_q <= 1'b0;
-      cmd_entry_q   <= '0;
-      cmd_region_q  <= '0;
-    end else if (command_mode) begin
-      cmd_default_q <= cmd_target_q[TargetDefaultBit];
-      cmd_entry_q <= cmd_target_q[REGION_IDX_W-1:0];
-      cmd_region_q.valid <= next_valid_q;
-      cmd_region_q.mode <= next_mode_q;
-      cmd_region_q.base <= next_base_q;
-      cmd_region_q.limit <= next_limit_q;
+      cmd_entry_q <= '0;
+      cmd_region_q <= '0;
+    end else begin
+      command_mode_q  <= command_mode;
+      command_flush_q <= command_flush;
+      if (command_mode_q) begin
+        cmd_default_q <= cmd_target_q[TargetDefaultBit];
+        cmd_entry_q <= cmd_target_q[REGION_IDX_W-1:0];
+        cmd_region_q.valid <= next_valid_q;
+        cmd_region_q.mode <= next_mode_q;
+        cmd_region_q.base <= next_base_q;
+        cmd_region_q.limit <= next_limit_q;
+      end
     end
   end
 
