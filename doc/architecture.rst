@@ -182,7 +182,19 @@ nothing while the pool has other free slots.
 
 A slot is eligible for R when its line is present and it heads its ID's
 list. One eligible slot a cycle is selected, round robin from above the
-last winner, and its slot is freed in the cycle after the select.
+last winner. The selected slot leaves the present set in the select cycle
+and is freed in the cycle after it.
+
+The order list applies a pop one cycle after it is made, and it gives its
+heads in two parts: the heads it held before the pop, and the successor
+that the pop uncovers. Finding the successor takes a compare of every back
+pointer with the popped slot, which is too slow to come before the
+round-robin search. The select therefore searches the held heads and takes
+the successor only when no held head is eligible. From the next cycle the
+successor is a held head like the others, and a stream on one ID still
+gets one beat a cycle. The round-robin mask is a register of its own, built
+from the one-hot form of the winner, so no decode of the last winner comes
+before the search either.
 
 Write data buffer and B ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -192,12 +204,13 @@ register in the same way, so the 64-slot search and the W handshake are in
 separate cycles. The searches are done in two levels, of groups of eight and
 within a group.
 
-An AW takes its entry of the AW table in the cycle it is accepted, and joins
-its ID's list one cycle later. This delay never holds a B back, because the
-last W beat of a burst arrives at the earliest one cycle after its AW. B is
-selected round robin among the complete list heads, from above the last
-winner, and the priority mask is decoded from the winner register so that
-no search follows the select.
+An AW takes its entry of the AW table and joins its ID's list in the cycle
+it is accepted. B is selected round robin among the complete list heads,
+searched in two parts as in the read data buffer. Completion is registered,
+from the entry's state before any allocation in that cycle. The entry whose
+B was selected in the last cycle is already free, which hides it from the
+held heads, and the successor that its pop uncovers is taken only when no
+held head is complete.
 
 Tag and state pipeline
 ----------------------
@@ -671,6 +684,11 @@ operation in those ranges, walks every set and way of both banks with walk
 operations (a walk evicts a valid line in either range and answers retry
 when it cannot yet), waits for every eviction to be answered and its data
 sent, switches the mode and raises the interrupt.
+
+A command write is registered, and the sequencer starts one cycle later, in
+the access's answer cycle, when the target and the staging registers are
+captured. No staging write can land in that cycle, and the APB decode then
+reaches only the two command registers.
 
 Each bank has up to four walk operations in flight. The bank answers each
 one, in order, with ``bank_ctl_walk_done_valid_o``, and raises

@@ -16,19 +16,29 @@ the requirements ask for but that has not been done is listed as well.
        endpoints, against -221 ps over 726 on the RTL before the timing
        changes of the tracker entries, the tracker offers, the tag pipe's
        pending tag writes, the read buffer's round-robin mask and the
-       violation log). The worst paths run from the read buffer's order list
-       pop register into the read stage and its round-robin pointer
-       (-188 ps), from the tracker's offer registers into its own refill
-       count (-129 ps), from the tag pipe's way state through victim choice
-       into the pending tag writes (-98 ps), from the tracker entries
-       through the same-cycle completion pick into the issue arbiter
-       (-85 ps), from the B order list into the B register (-30 ps) and from
-       the APB request into the drain range register (-11 ps). Slack before
-       repair moves by up to a few hundred ps between runs, because the
-       synthesis tool trades slack for area. The estimate with layout wires
-       meets the clock with 67 ps of slack. Later changes gave the read
-       buffer a size parameter for the proofs, with the same logic at its
-       default.
+       violation log). The worst paths run from the tracker's offer
+       registers into its own refill count (-129 ps), from the tag pipe's
+       way state through victim choice into the pending tag writes (-98 ps)
+       and from the tracker entries through the same-cycle completion pick
+       into the issue arbiter (-85 ps). Slack before repair moves by up to a
+       few hundred ps between runs, because the synthesis tool trades slack
+       for area. The estimate with layout wires meets the clock with 67 ps
+       of slack. Later changes gave the read buffer a size parameter for the
+       proofs, with the same logic at its default. The paths from the read
+       buffer's order list pop register into the read stage and its
+       round-robin pointer (-188 ps), from the B order list into the B
+       register (-30 ps) and from the APB request into the drain range
+       register (-11 ps) were then mended in the RTL. In the whole-design
+       run on that RTL the read stage has 531 ps of slack, the round-robin
+       mask 200 ps, the B register 315 ps and the drain ranges 394 ps. That
+       run still failed, with worst slack -179 ps and total -160,228 ps over
+       3,168 endpoints in the tag pipe, the tracker, the eviction engine,
+       the accelerator port's split paths and the drain walker, and its
+       estimate with layout wires met the clock with 10 ps of slack. Once
+       the read buffer path was mended the synthesis tool judged the clock
+       loose and traded the spare time for area, leaving long compare chains
+       and high fan-out nets to layout. The read buffer change alone gave
+       worst slack -219 ps over 456 endpoints.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
        misses to that row, the worst snoop response measured is 38
@@ -127,9 +137,12 @@ the requirements ask for but that has not been done is listed as well.
    * - B select timing change withdrawn
      - A B-ordering change that registered each AW before it joined its
        ID's list cleared the B-ordering paths in synthesis, but the B
-       ordering proof of ``make formal`` failed on it. The proved version of
-       ``chx_axi_bresp`` is kept, and its order list pop to the B register
-       still misses by 30 ps before repair.
+       ordering proof of ``make formal`` failed on it. The failure came from
+       its two-level searches, whose default group of eight entries leaves
+       no group at the proof's four entries, and the same change with groups
+       of two passes the proof. It stays withdrawn, because the B path now
+       meets the clock without it (see "Timing at 400 MHz"), and the B
+       ordering proof is unchanged.
    * - Replays on eviction entries bypass the eviction reserve
      - An access that joined an eviction replays when the eviction
        completes and, on a miss, sends its request on the eviction's own
