@@ -419,7 +419,11 @@ than ``TRK_EVICT_RESERVE`` entries are free or offered for evictions, after
 the offers for new operations filled in that cycle. It offers each bank an
 eviction entry while any entry is free, so evictions can use every free
 entry. Offers are distinct entries and are refilled in the cycle after
-they are taken. Note that a replay that misses sends its request on its own
+they are taken. When one entry can be offered for new operations and both
+banks' offers are empty, the bank whose turn it is gets it, and the turn
+passes to the other bank whenever its offer stays empty beside a refill, so
+a bank that takes its offer every cycle cannot keep the other bank from
+being offered an entry. Note that a replay that misses sends its request on its own
 entry, even when that entry was an eviction, so the limit of 120 does not
 cover replays. An entry that frees at the done of its last operation can be
 offered for the next cycle. For this, each entry reports from its registers
