@@ -71,7 +71,10 @@ module chx_tracker_issue
   localparam int unsigned OpCountWidth = $clog2(OpDepth + 1);
   localparam int unsigned NodeCount = 2 ** $bits(op_ref_t);
 
+  // Only the index of the grant is used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRIES-1:0] grant_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ENTRIES-1:0] request;
   logic grant_valid;
   trk_idx_t grant_idx;
@@ -79,7 +82,6 @@ module chx_tracker_issue
   logic advance;
   logic pick_direct;
   trk_idx_t pick_idx;
-  logic [ENTRIES-1:0] pick_onehot;
   trk_op_kind_e pick_kind;
   logic pick_from_list;
   logic room;
@@ -92,7 +94,7 @@ module chx_tracker_issue
 
   // Pick of the previous cycle, applied to its entry in this one
   logic apply_valid_q;
-  logic [ENTRIES-1:0] apply_onehot_q;
+  logic [ENTRIES-1:0] apply_onehot;
   logic apply_fill_q;
   trk_idx_t apply_idx_q;
   trk_op_kind_e apply_kind_q;
@@ -117,7 +119,13 @@ module chx_tracker_issue
   assign room = (32'(op_count) + 32'(apply_valid_q) + 32'(build_valid_q)) < OpDepth;
 
   // The entry picked last cycle still looks ready until its pick is applied
-  assign request = ready_i & ~apply_onehot_q;
+  // Decode it from the pick's registers, since a registered one-hot joined the host tags' short
+  // path to its decode with their long one through the pick, and hold repair padded both.
+  always_comb begin
+    apply_onehot = '0;
+    apply_onehot[apply_idx_q] = apply_valid_q;
+  end
+  assign request = ready_i & ~apply_onehot;
 
   chx_rr_arb #(
       .N(ENTRIES)
@@ -139,7 +147,7 @@ module chx_tracker_issue
   assign pick_fill = grant_valid ? fill_read_i[grant_idx] :
       (direct_valid_i && fill_read_i[direct_idx_i]);
   assign fill_want_o = room && !lost_any_i && pick_fill;
-  assign pick_valid = room && !lost_any_i && (grant_valid || direct_valid_i) &&
+  assign pick_valid = room && !lost_any_i && (grant_valid || pick_direct) &&
       (!pick_fill || fill_grant_i);
   assign pick_kind = grant_valid ? kind_i[grant_idx] : kind_i[direct_idx_i];
 
@@ -147,26 +155,16 @@ module chx_tracker_issue
   assign advance = grant_valid && room && !lost_any_i && (!fill_read_i[grant_idx] || fill_grant_i);
   assign pick_from_list = grant_valid && from_list_i[grant_idx];
 
-  always_comb begin
-    pick_onehot = grant_onehot;
-    if (pick_direct) begin
-      pick_onehot = '0;
-      pick_onehot[direct_idx_i] = 1'b1;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apply_valid_q <= 1'b0;
-      apply_onehot_q <= '0;
       apply_fill_q <= 1'b0;
       apply_idx_q <= '0;
       apply_kind_q <= TOP_FILL;
       apply_from_list_q <= 1'b0;
     end else begin
-      apply_valid_q  <= pick_valid;
-      apply_onehot_q <= pick_valid ? pick_onehot : '0;
-      apply_fill_q   <= pick_valid && pick_fill;
+      apply_valid_q <= pick_valid;
+      apply_fill_q  <= pick_valid && pick_fill;
 
       // Load the pick's fields every cycle, since they are read only with apply_valid_q. An
       // enable would join the host tags' short path to the index with their long one to the pick.

@@ -65,6 +65,6 @@ bind chx_tracker_issue chx_tracker_issue_chk #(
     .fill_grant_i     (fill_grant_i),
     .fill_want_o      (fill_want_o),
     .pick_direct      (pick_direct),
-    .apply_onehot_q   (apply_onehot_q),
+    .apply_onehot_q   (apply_onehot),
     .direct_idx_i     (direct_idx_i)
 );
