@@ -35,17 +35,22 @@ export MACRO_PLACE_HALO = 2 2
 export HOLD_SLACK_MARGIN = 40
 
 # Spread the units whose macros leave little room for the cells
-ifneq ($(filter chx_data_array chx_axi_port chx_tag_pipe,$(DESIGN_NAME)),)
+ifneq ($(filter chx_data_array chx_tag_pipe,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
-# Keep the accelerator port's cells further from its macro pins, which sit on
-# every M4 track of the macro edge. The unit does not route on the current RTL.
-# At 35% the router left 1,550 spacing and short violations at those pins with
-# a 2 um halo, 295 with 5 um and 1,599 with 10 um. Rows ending 5 um from the
-# macros (328), 30% (1,326) and a density of 0.50 (1,290) did not help either.
+# Place the accelerator port's 25 register file macros by hand in six columns
+# with a channel of cells in front of each pin edge. The macro placer turned
+# macros over and faced the pin edges of two columns across one channel, and
+# the router then left 295 to 1,599 M4 violations at the pins. The die is fixed
+# because the placement script spreads the columns across the core. The rows
+# end 4 um from the macros to leave the pin escape free of cells.
 ifeq ($(DESIGN_NAME),chx_axi_port)
-export MACRO_PLACE_HALO = 5 5
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 240 240
+export CORE_AREA = 2.052 2.16 237.924 237.6
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/chx_axi_port_macros.tcl
+export MACRO_ROWS_HALO_X = 4
 endif
 
 # The host interface has 4,280 port bits on a small core, so its edge sets its size
