@@ -65,13 +65,16 @@ the requirements ask for but that has not been done is listed as well.
        150 ps port clock latency, so an RTL change is needed. The first
        attempt, at the common 45% utilization, was stopped after 1 h 45 min
        in global routing with no progress on its overflow.
-   * - Accelerator port does not route
+   * - Accelerator port layout fails
      - ``chx_axi_port`` passed on the RTL before its read data buffers were
-       shared between the banks. On the current RTL the router leaves 295 or
-       more M4 spacing and short violations at the read buffer macro pins in
-       every one of six attempts with wider macro halos, spread rows and
-       lower utilization, and the flow then stops at extraction. A placement
-       of its macros by hand is the next step.
+       shared between the banks. With the flow's macro placer, the router
+       left 295 or more M4 violations at the macro pins in six attempts. With
+       the macros placed by hand in columns (``syn/README.rst``), every net
+       is routed, hold is met and the routed netlist is equivalent, but 7 M4
+       spacing violations remain between stacked write buffer macros, which
+       stand 0.032 um apart, and setup at WC misses by 2.4 ps on 2 paths from
+       ``cfg_i`` to ``axi_bank_rd_op_o``. A write buffer macro pitch of
+       28.8 um is the next step for the spacing.
    * - Whole design not laid out
      - The layout runs unit by unit (``syn/README.rst``). The tracker alone
        took 61 minutes and 6.4 GB, so the whole design (about 556,000 cells)

@@ -2,8 +2,6 @@
 
 # Every signal pin of the register file macros lies on M4 along the west edge, so each macro
 # is placed unturned and the columns stand side by side with a channel of cells west of each.
-# Turned macros and pin edges facing each other across one channel were seen to leave the
-# router with hundreds of M4 violations at these pins.
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]

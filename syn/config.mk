@@ -40,11 +40,10 @@ export CORE_UTILIZATION = 35
 endif
 
 # Place the accelerator port's 25 register file macros by hand in six columns
-# with a channel of cells in front of each pin edge. The macro placer turned
-# macros over and faced the pin edges of two columns across one channel, and
-# the router then left 295 to 1,599 M4 violations at the pins. The die is fixed
-# because the placement script spreads the columns across the core. The rows
-# end 4 um from the macros to leave the pin escape free of cells.
+# with a channel of cells in front of each pin edge. In six attempts with the
+# flow's macro placer the router left 295 to 1,599 M4 violations at the pins.
+# The die is fixed because the placement script spreads the columns across the
+# core. The rows end 4 um from the macros to leave the pin escape free of cells.
 ifeq ($(DESIGN_NAME),chx_axi_port)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 240 240

@@ -99,7 +99,7 @@ target that measured them.
 | clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 67 ps of slack | `make synth` |
 | clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -188 ps over 129 endpoints (accelerator port, tracker, tag pipe, control, eviction engine) | `make synth` |
 | cells, registers, area | | 555,736 cells, 97,387 registers, 138,165 um2, 81 RAM macros | `make synth` |
-| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 28.9 ps, and the accelerator port does not route | `make pnr-unit` (figures per unit in `syn/README.rst`) |
+| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 28.9 ps, and the accelerator port leaves 7 DRC violations and misses setup at WC by 2.4 ps | `make pnr-unit` (figures per unit in `syn/README.rst`) |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
 The synthesis figures were measured on the RTL with every timing change, and
@@ -122,6 +122,6 @@ violation (`doc/protocol_model.rst`).
 
 Release 1.0 is not claimed. A hang is possible when replays on eviction
 entries use up the eviction reserve, the tracker misses setup at WC in its
-layout, the accelerator port does not route, and the netlist before repair
+layout, the accelerator port layout fails, and the netlist before repair
 still misses the clock. The open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
