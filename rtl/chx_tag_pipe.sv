@@ -121,6 +121,7 @@ module chx_tag_pipe
   row_t                                  grant_row;
   stage_t                                grant_stage;
   bank_set_t                             grant_set;
+  line_addr_t                            grant_line;
 
   // Tag RAM and pending tag writes
   logic                                  tag_write_fire;
@@ -132,6 +133,8 @@ module chx_tag_pipe
   tag_word_t                             tag_queue_head_word;
   logic         [TagQueueCountWidth-1:0] tag_queue_count;
   tag_word_t                             tag_word_forwarded;
+  tag_word_t                             tag_queue_newest_word;
+  logic                                  push_hit_q3;
 
   // Pipeline stages
   logic                                  valid_q2;
@@ -156,6 +159,8 @@ module chx_tag_pipe
   logic                                  tag_push_valid;
   bank_set_t                             tag_push_set;
   tag_word_t                             tag_push_word;
+  tag_t                                  tag_push_tag;
+  logic         [              WAYS-1:0] tag_push_way;
   dat_cmd_t                              dat_cmd;
   logic                                  snoop_result_valid;
   snp_result_t                           snoop_result;
@@ -218,10 +223,6 @@ module chx_tag_pipe
   logic         [   SnoopCountWidth-1:0] snoop_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic row_t line_row_of(input line_addr_t line);
-    return line_row(line);
-  endfunction
-
   // Accept nothing until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,31 +233,13 @@ module chx_tag_pipe
   end
 
   // Tracker operation class
-  always_comb begin
-    tracker_no_tags = 1'b1;
-    tracker_uses_array = 1'b0;
-    tracker_may_alloc = 1'b0;
-    tracker_write_class = 1'b0;
-    tracker_may_merge = 1'b0;
-    case (trk_bank_op_i.kind)
-      TOP_FILL: begin
-        tracker_uses_array  = 1'b1;
-        tracker_write_class = trk_bank_op_i.primary_valid && trk_bank_op_i.primary.is_write;
-      end
-      TOP_REPLAY: begin
-        tracker_no_tags     = 1'b0;
-        tracker_uses_array  = 1'b1;
-        tracker_may_alloc   = 1'b1;
-        tracker_write_class = trk_bank_op_i.primary.is_write && (trk_bank_op_i.mode == MODE_WB);
-        tracker_may_merge   = tracker_write_class;
-      end
-      TOP_SNOOP: begin
-        tracker_no_tags    = 1'b0;
-        tracker_uses_array = 1'b1;
-      end
-      default: ;
-    endcase
-  end
+  assign tracker_may_alloc = (trk_bank_op_i.kind == TOP_REPLAY);
+  assign tracker_no_tags = !tracker_may_alloc && (trk_bank_op_i.kind != TOP_SNOOP);
+  assign tracker_uses_array = !tracker_no_tags || (trk_bank_op_i.kind == TOP_FILL);
+  assign tracker_may_merge = tracker_may_alloc && trk_bank_op_i.primary.is_write &&
+      (trk_bank_op_i.mode == MODE_WB);
+  assign tracker_write_class = tracker_may_merge || ((trk_bank_op_i.kind == TOP_FILL) &&
+      trk_bank_op_i.primary_valid && trk_bank_op_i.primary.is_write);
 
   assign write_write_class = (axi_bank_wr_op_i.mode == MODE_WB);
   assign write_may_merge = write_write_class && !axi_bank_wr_op_i.full_strobe;
@@ -275,10 +258,10 @@ module chx_tag_pipe
 
   // Source requests
   assign snoop_request = active_q && snp_bank_valid_i && row_free(
-      line_row_of(snp_bank_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
+      line_row(snp_bank_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
   );
   assign tracker_request = active_q && trk_bank_op_valid_i && (!tracker_uses_array || row_free(
-      line_row_of(trk_bank_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
+      line_row(trk_bank_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
   )) && (!tracker_may_alloc || tag_room);
   assign walk_request = active_q && ctl_bank_walk_valid_i && row_free(
       ctl_bank_walk_i.set[DATA_ROW_W-1:0],
@@ -289,11 +272,11 @@ module chx_tag_pipe
   );
   assign read_request = active_q && axi_bank_rd_valid_i && trk_bank_token_valid_i && tag_room &&
       row_free(
-      line_row_of(axi_bank_rd_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
+      line_row(axi_bank_rd_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
   );
   assign write_request = active_q && axi_bank_wr_valid_i && trk_bank_token_valid_i && tag_room &&
       row_free(
-      line_row_of(axi_bank_wr_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
+      line_row(axi_bank_wr_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
   );
 
   chx_tag_pipe_arb u_arb (
@@ -353,18 +336,16 @@ module chx_tag_pipe
   assign grant_may_merge = (grant_write && write_may_merge) || (grant_tracker && tracker_may_merge);
 
   always_comb begin
-    if (grant_walk) begin
-      grant_set = ctl_bank_walk_i.set;
-    end else if (grant_snoop) begin
-      grant_set = line_bank_set(snp_bank_op_i.line);
+    if (grant_snoop) begin
+      grant_line = snp_bank_op_i.line;
     end else if (grant_tracker) begin
-      grant_set = line_bank_set(trk_bank_op_i.line);
-    end else if (grant_write) begin
-      grant_set = line_bank_set(axi_bank_wr_op_i.line);
+      grant_line = trk_bank_op_i.line;
     end else begin
-      grant_set = line_bank_set(axi_bank_rd_op_i.line);
+      grant_line = grant_stage.new_op.line;
     end
   end
+
+  assign grant_set = grant_walk ? ctl_bank_walk_i.set : line_bank_set(grant_line);
 
   assign grant_row = grant_set[DATA_ROW_W-1:0];
 
@@ -409,6 +390,8 @@ module chx_tag_pipe
       .push_valid_i (tag_push_valid),
       .push_set_i   (tag_push_set),
       .push_word_i  (tag_push_word),
+      .push_tag_i   (tag_push_tag),
+      .push_way_i   (tag_push_way),
       .pop_i        (tag_write_fire),
       .head_valid_o (tag_queue_head_valid),
       .head_set_o   (tag_queue_head_set),
@@ -416,7 +399,8 @@ module chx_tag_pipe
       .count_o      (tag_queue_count),
       .lookup_set_i (set_q2),
       .lookup_word_i(tag_ram_read_data),
-      .lookup_word_o(tag_word_forwarded)
+      .lookup_word_o(tag_word_forwarded),
+      .newest_word_o(tag_queue_newest_word)
   );
 
   // s2 and s3 control
@@ -424,9 +408,11 @@ module chx_tag_pipe
     if (!rst_ni) begin
       valid_q2 <= 1'b0;
       valid_q3 <= 1'b0;
+      push_hit_q3 <= 1'b0;
     end else begin
       valid_q2 <= grant_any;
       valid_q3 <= valid_q2;
+      push_hit_q3 <= tag_push_valid && (tag_push_set == set_q2);
     end
   end
 
@@ -435,6 +421,7 @@ module chx_tag_pipe
     if (grant_any) begin
       stage_q2 <= grant_stage;
       set_q2   <= grant_set;
+      line_q2  <= grant_line;
     end
     if (valid_q2) begin
       stage_q3 <= stage_q2;
@@ -448,16 +435,6 @@ module chx_tag_pipe
   end
 
   // Tracker lookup in s2
-  always_comb begin
-    if (stage_q2.snoop) begin
-      line_q2 = stage_q2.snoop_op.line;
-    end else if (stage_q2.tracker) begin
-      line_q2 = stage_q2.tracker_op.line;
-    end else begin
-      line_q2 = stage_q2.new_op.line;
-    end
-  end
-
   assign bank_trk_lookup_valid_o = valid_q2 && !stage_q2.walk;
   assign bank_trk_lookup_line_o  = line_q2;
 
@@ -494,7 +471,7 @@ module chx_tag_pipe
       .tracker_op_i        (stage_q3.tracker_op),
       .walk_op_i           (stage_q3.walk_op),
       .wdb_word_i          (wdb_word_q3),
-      .tag_word_i          (tag_word_q3),
+      .tag_word_i          (push_hit_q3 ? tag_queue_newest_word : tag_word_q3),
       .state_i             (state_q3),
       .plru_i              (plru_q3),
       .trk_match_i         (trk_bank_match_i),
@@ -520,6 +497,8 @@ module chx_tag_pipe
       .tag_push_valid_o    (tag_push_valid),
       .tag_push_set_o      (tag_push_set),
       .tag_push_word_o     (tag_push_word),
+      .tag_push_tag_o      (tag_push_tag),
+      .tag_push_way_o      (tag_push_way),
       .dat_cmd_o           (dat_cmd),
       .rdb_valid_o         (rdb_valid),
       .rdb_from_fill_o     (rdb_from_fill),

@@ -52,6 +52,8 @@ module chx_tag_pipe_resolve
     output logic                          tag_push_valid_o,
     output bank_set_t                     tag_push_set_o,
     output logic         [ WordWidth-1:0] tag_push_word_o,
+    output tag_t                          tag_push_tag_o,
+    output logic         [      WAYS-1:0] tag_push_way_o,
     output dat_cmd_t                      dat_cmd_o,
     output logic                          rdb_valid_o,
     output logic                          rdb_from_fill_o,
@@ -559,17 +561,15 @@ module chx_tag_pipe_resolve
   assign plru_write_o        = plru_touched;
 
   // New tag word on allocation; invalid ways get a zero tag so the word never carries unwritten bits
+  // The queue puts the tag into the victim's way, which keeps the victim choice off the word.
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      if (way_idx_t'(way) == victim_way) begin
-        tag_push_word_o[way*TAG_W+:TAG_W] = tag;
-      end else if (state_i[way] == WAY_I) begin
-        tag_push_word_o[way*TAG_W+:TAG_W] = '0;
-      end else begin
-        tag_push_word_o[way*TAG_W+:TAG_W] = way_tag[way];
-      end
+      tag_push_word_o[way*TAG_W+:TAG_W] = (state_i[way] == WAY_I) ? '0 : way_tag[way];
+      tag_push_way_o[way] = (way_idx_t'(way) == victim_way);
     end
   end
+
+  assign tag_push_tag_o   = tag;
 
   assign tag_push_valid_o = op_valid_i && do_allocate;
   assign tag_push_set_o   = set;
