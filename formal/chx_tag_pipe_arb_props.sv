@@ -1,10 +1,13 @@
-// Bank arbiter snoop wait properties
+// Bank arbiter wait properties
 
 module chx_tag_pipe_arb_props
   import chx_pkg::*;
 #(
     parameter int unsigned BOUND = 6,
-    localparam int unsigned WaitWidth = $clog2(BOUND + 2)
+    parameter int unsigned NEW_PERIODS = 4,
+    parameter int unsigned TRACKER_PERIODS = 2,
+    localparam int unsigned WaitWidth = $clog2(BOUND + 2),
+    localparam int unsigned PeriodWidth = $clog2(NEW_PERIODS + TRACKER_PERIODS + 2)
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -28,7 +31,10 @@ module chx_tag_pipe_arb_props
   logic row_closed;
   logic grant_snoop;
   logic grant_tracker;
+  logic grant_walk;
+  logic grant_read;
   logic grant_write;
+  logic wdb_request;
   logic merge_now;
   logic [1:0] merge_q;
   logic [1:0] merge_closed_q;
@@ -47,17 +53,19 @@ module chx_tag_pipe_arb_props
       .tracker_request_i    (tracker_request_i),
       .tracker_write_class_i(tracker_write_class_i),
       .tracker_no_tags_i    (tracker_no_tags_i),
+      .tracker_may_merge_i  (tracker_may_merge_i),
       .walk_request_i       (walk_request_i),
       .read_request_i       (read_request_i),
       .write_request_i      (write_request_i),
       .write_write_class_i  (write_write_class_i),
+      .write_may_merge_i    (write_may_merge_i),
       .wdb_grant_i          (wdb_grant_i),
-      .wdb_request_o        (),
+      .wdb_request_o        (wdb_request),
       .wdb_for_tracker_o    (),
       .grant_snoop_o        (grant_snoop),
       .grant_tracker_o      (grant_tracker),
-      .grant_walk_o         (),
-      .grant_read_o         (),
+      .grant_walk_o         (grant_walk),
+      .grant_read_o         (grant_read),
       .grant_write_o        (grant_write)
   );
 
@@ -140,6 +148,114 @@ module chx_tag_pipe_arb_props
       if (grant_snoop) begin
         assert (snoop_waiting);
       end
+    end
+  end
+
+  // Every other offered operation also stays, unchanged, until it is granted
+  logic tracker_valid_q;
+  logic walk_valid_q;
+  logic read_valid_q;
+  logic write_valid_q;
+  logic [2:0] tracker_class_q;
+  logic [1:0] write_class_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracker_valid_q <= 1'b0;
+      walk_valid_q <= 1'b0;
+      read_valid_q <= 1'b0;
+      write_valid_q <= 1'b0;
+      tracker_class_q <= '0;
+      write_class_q <= '0;
+    end else begin
+      tracker_valid_q <= tracker_request_i && !grant_tracker;
+      walk_valid_q <= walk_request_i && !grant_walk;
+      read_valid_q <= read_request_i && !grant_read;
+      write_valid_q <= write_request_i && !grant_write;
+      tracker_class_q <= {tracker_write_class_i, tracker_no_tags_i, tracker_may_merge_i};
+      write_class_q <= {write_write_class_i, write_may_merge_i};
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (tracker_valid_q) begin
+        assume (tracker_request_i);
+        assume ({tracker_write_class_i, tracker_no_tags_i, tracker_may_merge_i} == tracker_class_q);
+      end
+      if (walk_valid_q) begin
+        assume (walk_request_i);
+      end
+      if (read_valid_q) begin
+        assume (read_request_i);
+      end
+      if (write_valid_q) begin
+        assume (write_request_i);
+        assume ({write_write_class_i, write_may_merge_i} == write_class_q);
+      end
+    end
+  end
+
+  // The write data buffer port is granted to the bank in its share slots
+  localparam int unsigned ShareWidth = $clog2(BANK_SHARE_PERIOD);
+
+  logic [ShareWidth-1:0] share_q;
+  logic share_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      share_q <= '0;
+    end else if (snoop_waiting) begin
+      share_q <= (share_q == ShareWidth'(BANK_SHARE_PERIOD - 1)) ? '0 : share_q + 1'b1;
+    end
+  end
+
+  assign share_slot = snoop_waiting && (share_q >= ShareWidth'(BANK_SHARE_PERIOD - 2));
+
+  always_comb begin
+    if (rst_ni && share_slot && wdb_request) begin
+      assume (wdb_grant_i);
+    end
+  end
+
+  // Count the share periods that end while a new or tracker operation is held back
+  logic                   period_end;
+  logic [PeriodWidth-1:0] read_wait_q;
+  logic [PeriodWidth-1:0] write_wait_q;
+  logic [PeriodWidth-1:0] tracker_wait_q;
+
+  assign period_end = snoop_waiting && (share_q == ShareWidth'(BANK_SHARE_PERIOD - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q <= '0;
+      write_wait_q <= '0;
+      tracker_wait_q <= '0;
+    end else begin
+      if (!read_request_i || grant_read) begin
+        read_wait_q <= '0;
+      end else if (period_end && (read_wait_q != '1)) begin
+        read_wait_q <= read_wait_q + 1'b1;
+      end
+      if (!write_request_i || grant_write) begin
+        write_wait_q <= '0;
+      end else if (period_end && (write_wait_q != '1)) begin
+        write_wait_q <= write_wait_q + 1'b1;
+      end
+      if (!tracker_request_i || grant_tracker) begin
+        tracker_wait_q <= '0;
+      end else if (period_end && (tracker_wait_q != '1)) begin
+        tracker_wait_q <= tracker_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // While snoops wait, new operations and tracker work are granted within their share periods
+  always_comb begin
+    if (rst_ni) begin
+      assert (read_wait_q <= PeriodWidth'(NEW_PERIODS));
+      assert (write_wait_q <= PeriodWidth'(NEW_PERIODS));
+      assert (tracker_wait_q <= PeriodWidth'(TRACKER_PERIODS));
     end
   end
 

@@ -77,7 +77,11 @@ module chx_tag_pipe_chk
     input logic                           tag_write_fire,
     input logic       [TagCountWidth-1:0] tag_queue_count,
     input logic                           snoop_push_valid_q5,
-    input logic                           snoop_push_ready
+    input logic                           snoop_push_ready,
+    input logic                           share_slot,
+    input logic                           read_request,
+    input logic                           write_request,
+    input logic                           tracker_request
 );
 
   logic grant_snoop;
@@ -327,8 +331,8 @@ module chx_tag_pipe_chk
   c_snoop_data_hold :
   cover property (bank_hif_snp_data_valid_o && !hif_bank_snp_data_ready_i);
 
-  // An offered snoop waits at most two share slots and two row closures on either side
-  localparam int unsigned SnoopWait = 6;
+  // An offered snoop is granted within the arbiter proof's bound
+  localparam int unsigned SnoopWait = 5;
   localparam int unsigned SnoopWaitWidth = $clog2(SnoopWait + 2);
 
   logic [SnoopWaitWidth-1:0] snoop_wait_q;
@@ -347,6 +351,60 @@ module chx_tag_pipe_chk
   assert property (snoop_wait_q <= SnoopWaitWidth'(SnoopWait));
   c_snoop_longest_wait :
   cover property (grant_snoop && snoop_wait_q >= SnoopWaitWidth'(4));
+
+  // While snoops wait, a new operation or tracker work that stays offered, and is not refused the
+  // write data buffer port in a share slot, is granted within the arbiter proof's bounds
+  localparam int unsigned NewWait = 160;
+  localparam int unsigned TrackerWait = 60;
+  localparam int unsigned LongWaitWidth = $clog2(NewWait + 2);
+
+  logic                     snoop_waiting;
+  logic                     port_refused;
+  logic [LongWaitWidth-1:0] read_wait_q;
+  logic [LongWaitWidth-1:0] write_wait_q;
+  logic [LongWaitWidth-1:0] tracker_wait_q;
+
+  assign snoop_waiting = active_q && snp_bank_valid_i;
+  assign port_refused = share_slot && bank_axi_wdb_req_o && !axi_bank_wdb_gnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q <= '0;
+      write_wait_q <= '0;
+      tracker_wait_q <= '0;
+    end else begin
+      if (!read_request || grant_read) begin
+        read_wait_q <= '0;
+      end else if (snoop_waiting && (read_wait_q != '1)) begin
+        read_wait_q <= read_wait_q + 1'b1;
+      end
+      if (!write_request || grant_write || port_refused) begin
+        write_wait_q <= '0;
+      end else if (snoop_waiting && (write_wait_q != '1)) begin
+        write_wait_q <= write_wait_q + 1'b1;
+      end
+      if (!tracker_request || grant_tracker || port_refused) begin
+        tracker_wait_q <= '0;
+      end else if (snoop_waiting && (tracker_wait_q != '1)) begin
+        tracker_wait_q <= tracker_wait_q + 1'b1;
+      end
+    end
+  end
+
+  a_read_grant_wait :
+  assert property (read_wait_q <= LongWaitWidth'(NewWait));
+  c_read_long_wait :
+  cover property (grant_read && (read_wait_q >= LongWaitWidth'(20)));
+
+  a_write_grant_wait :
+  assert property (write_wait_q <= LongWaitWidth'(NewWait));
+  c_write_long_wait :
+  cover property (grant_write && (write_wait_q >= LongWaitWidth'(20)));
+
+  a_tracker_grant_wait :
+  assert property (tracker_wait_q <= LongWaitWidth'(TrackerWait));
+  c_tracker_long_wait :
+  cover property (grant_tracker && (tracker_wait_q >= LongWaitWidth'(20)));
 
 endmodule
 
@@ -407,5 +465,9 @@ bind chx_tag_pipe chx_tag_pipe_chk u_chx_tag_pipe_chk (
     .tag_write_fire              (tag_write_fire),
     .tag_queue_count             (tag_queue_count),
     .snoop_push_valid_q5         (snoop_push_valid_q5),
-    .snoop_push_ready            (snoop_push_ready)
+    .snoop_push_ready            (snoop_push_ready),
+    .share_slot                  (u_arb.share_tracker || u_arb.share_new),
+    .read_request                (read_request),
+    .write_request               (write_request),
+    .tracker_request             (tracker_request)
 );
