@@ -208,15 +208,76 @@ Bank arbitration
 Each bank grants one operation a cycle in this priority: snoop, tag write,
 tracker operation (fill, grant, replay, deferred snoop), drain walk, new
 accelerator operations (reads and writes alternating). While snoops are
-waiting, two slots in every 20 go to the other sources. Both serve tag
-writes and tracker operations first, in turn, and the second goes to the
-walk and the new operations, in turn, when no tag write or tracker operation
-waits. New operations are what create tracker work, so under a snoop storm
-they wait until that work drains, and no source waits for ever. A host that
-keeps all 32 snoops aimed at one bank then sees about 32 x 20/18 = 36 cycles
-of queueing before resolve plus the fixed path to the port. The plan's one
-slot in 16 for each group left the tracker work of a one-bank storm growing
-without bound and gave 41 cycles at the ports in ``make test``.
+waiting, a counter runs over ``BANK_SHARE_PERIOD`` (20) cycles and its last
+two slots go to the other sources:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Order
+   * - 18
+     - tracker operation, tag write, then the walk and new operations in turn
+   * - 19, every other period
+     - the walk and new operations in turn, then tracker operation, tag write
+   * - 19, the other periods
+     - as slot 18
+
+A host that keeps all 32 snoops aimed at one bank therefore sees about
+32 x 20/18 = 36 cycles of queueing before resolve plus the fixed path to the
+port. New operations get slot 19 in every other period, so a direction gets
+one slot in 80 while reads, writes and the walk all wait. Tracker work gets
+slot 18 and every other slot 19. Giving slot 19 to new operations in every
+period halved the tracker's share, and under a one-bank storm the fills and
+deferred snoops then waited behind the new misses (in
+``sys_snoop_latency_one_bank``, reads stayed open over 5,000 cycles and snoop
+data came over 2,000 cycles late).
+
+While snoops wait, an operation that may merge (a partial write in
+write-back mode, or the replay of one) is granted only in slot 18. Its row
+then stays closed for slot 19 and slot 0, so it costs the snoops at most one
+slot in 20 (17 in 20, about 38 cycles of queueing). A cycle in which the head
+snoop's row is closed goes to another source, but never to an operation that
+may merge, so merges cannot hold a row of snoops back one after another. A
+write that may merge and whose turn comes in slot 19 keeps its turn, the
+slot goes to tracker work, and the write goes first in the next slot 18. It
+does so in at most every other period, so tracker work keeps the other slots
+18.
+
+A bank asks for the write data buffer port only when its own pick is
+write-class, which during a storm happens only in the share slots and in
+cycles whose head snoop is held. The port's round robin then gives a stormed
+bank the grant ahead of the other bank unless it won the cycle before or the
+uncached write pull takes its turn. A tracker operation refused the port in
+slot 18 is retried first in slot 19 of the same period, where neither can
+refuse it again. The formal proof of ``chx_tag_pipe_arb``
+gives these bounds, counted in cycles in which a snoop waits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offered and kept offered
+     - Granted within
+   * - snoop
+     - 5 cycles
+   * - new read or write (for a write-class one, with the port granted in
+       the share slots)
+     - 7 periods, 160 cycles
+   * - tracker operation (same condition)
+     - 2 periods, 60 cycles
+
+The completion bound of :doc:`interface` ("Access completion bound") is
+built on these figures. A line of an access reaches its bank after the older
+lines of its direction, each granted within 160 cycles once it holds a
+tracker entry. In any window as long as the longest entry life, at least 120
+entries free, and because bank 0's offer is refilled first and its reads and
+writes take it in turn, a direction of bank 0 gets at least 50 of them. Each
+tracker operation of the access's own entry waits for at most one operation
+of every other entry of the bank and the three already queued, 60 cycles
+each (the round G of 7,860 cycles). The access's own request, a wait for an
+eviction to free a victim buffer or eviction entry, and each older
+operation on its line add a host round trip and a round. R then picks among
+at most 64 list heads a cycle, and B among at most 64 complete heads.
 
 A new accelerator operation is granted only when the tracker offers the bank
 a reserved entry (``trk_bank_token_valid_i``). The bank takes it with
@@ -225,8 +286,8 @@ pipeline. A hit returns it in resolve.
 
 A write-class operation (new write, a tracker operation whose primary or
 replayed operation is a write) also needs the write data buffer read port.
-The bank raises ``bank_axi_wdb_req_o`` with the slot of its best write-class
-candidate, the accelerator port grants one bank a cycle
+The bank raises ``bank_axi_wdb_req_o`` with the slot of its pick when the
+pick is write-class, the accelerator port grants one bank a cycle
 (``axi_bank_wdb_gnt_o``, round robin), and the bank may only grant that
 candidate in a cycle where it holds the read grant. The request never
 depends on the grant. The buffer's raw output is on ``axi_bank_wdb_data_o``
@@ -248,6 +309,16 @@ operation sees the effect of every older one. Tag words read in s2 are
 replaced in resolve by a newer word of the same set from the pending tag
 writes or from the previous resolve. A tag write always writes the whole
 set word.
+
+The pending tag writes are a ring of four entries. Each entry holds the set
+word without its new tag, the new tag and the victim's way, and the tag is
+merged into its way when the word is read for the tag RAM or for a lookup.
+The tail is written in every cycle from registers, so neither the victim
+choice nor the arbiter reaches the word registers. A word pushed by the
+resolve of the cycle in which the next operation is in s2 is not forwarded
+into that lookup. Resolve takes it from the newest entry in the next cycle
+instead, in the same way as the state flops pass on the previous resolve's
+write.
 
 The tracker's CAM result for the line (``trk_bank_match_i``) arrives in
 resolve. Its status fields show the entry as it is at the start of the

@@ -669,3 +669,60 @@ Performance
    * - streaming reads to distinct lines in bursts of four or more lines,
        host latency 200 cycles
      - at least 0.55 fills a cycle
+   * - accelerator access, AR or AW handshake to last R beat or B, under any
+       legal host, a snoop storm on one bank included
+     - at most T cycles (below)
+
+Access completion bound
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An access A of n lines accepted in cycle t0 has its last R beat or its B
+valid no later than t0 + T, with
+
+.. math::
+
+   T = 100 + 160 (Q + n) + \lceil (Q + n) / 50 \rceil \Lambda
+       + (2 + J)(L + 128 C + 700) + (3 + 2J + D) G + O
+
+where G = 7,860 and Λ = M (L + 128 C + 700 + 2G) + D G. For a write, t0 is
+the later of the AW handshake and the handshake of A's last W beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - n
+     - line count of A
+   * - Q
+     - line operations of older accesses of the same direction that are not
+       complete at t0 (R beats not yet sent, or lines of AWs without a B)
+   * - L
+     - the longest time the host takes from a request or eviction being
+       valid on ``d2h_req`` to its last grant or data arriving
+   * - C
+     - the longest run of cycles in which the device has a message for
+       ``d2h_req`` or ``d2h_data`` and holds no credit for it
+   * - J
+     - line operations of older accesses of either direction, not complete
+       at t0, to a line of A
+   * - M
+     - the largest number of line operations in flight to one line while A
+       is open
+   * - D
+     - snoops accepted while A is open to a line that has its grant but not
+       yet its data
+   * - O
+     - 64 n for a read, 64 for a write
+
+The bound holds while RREADY and BREADY are high, the W beats of each write
+arrive without gaps from its AW, no mode change, flush or reset takes place,
+and the clean-victim field is ``CLEAN_SILENT``. It is given for accesses to
+bank 0 (address bit 6 clear). An access to bank 1 can wait longer while
+misses to bank 0 take every tracker entry that frees, because the tracker
+refills bank 0's offer first. Two more cases are not covered yet: a miss
+that keeps losing a freed way, victim buffer entry or eviction entry to
+younger misses, and a replay that may merge while the uncached write pull
+takes the write data buffer port in slot 18 of every share period (see
+:doc:`known_issues`). Note that the bound is loose, because it assumes that
+every tracker entry of the bank has work ready ahead of A's.

@@ -28,13 +28,20 @@ the requirements ask for but that has not been done is listed as well.
        synthesis tool trades slack for area. The estimate with layout wires
        meets the clock with 67 ps of slack. Later changes gave the read
        buffer a size parameter for the proofs, with the same logic at its
-       default.
+       default. The tag pipe's path through victim choice was then removed:
+       the pending tag writes keep the new tag and the victim's way beside
+       the word. ``make synth SYNTH_TOP=chx_tag_pipe`` now has no failing
+       endpoint before repair (worst slack 67 ps, against -55 ps over 189
+       endpoints before the change), and its estimate with layout wires
+       meets the clock with 0 ps of slack (14 ps before). The unit grew from
+       38,712 to 41,162 cells.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
-       misses to that row, the worst snoop response measured is 38
-       cycles against 40 (``sys_snoop_latency_one_row``). The worst case
-       by arithmetic is about 40 cycles of queueing, so the margin is
-       small.
+       misses to that row, the worst snoop response measured is 36
+       cycles against 40 (``sys_snoop_latency_one_row``). A merge is now
+       granted only in slot 18 while snoops wait, so the worst case by
+       arithmetic is 17 snoop slots in 20, about 38 cycles of queueing plus
+       the fixed path, and the margin is small.
    * - A waived mutant
      - ``m22`` of ``dv/mutants/mutants.rst`` (reset value of the
        eviction engine's data-present flag) is waived. The flag is
@@ -97,7 +104,7 @@ the requirements ask for but that has not been done is listed as well.
        list heads as the engine hands them back, and that the real tracker
        keeps those heads is checked in simulation (``a_list_order``). The
        snoop response time is proved in parts: a bank takes a waiting snoop
-       within 6 cycles (full size), and the engine alone answers within 4
+       within 5 cycles (full size), and the engine alone answers within 4
        engine cycles (two entries). The whole 40-cycle bound did not close. It
        is checked in simulation by ``chx_dcoh_snoop_latency_chk`` and
        measured by the latency tests. R burst accounting is proved on the
@@ -154,8 +161,28 @@ the requirements ask for but that has not been done is listed as well.
        directed test runs a fold, listed snoops, the fill and then a reload
        on one entry.
    * - Accelerator accesses under a one-bank snoop storm
-     - New operations wait while snoops keep one bank busy, as the bank
-       arbitration is designed. With seed 575982 instead of its listed seed,
-       ``sys_snoop_latency_one_bank`` kept a read to the stormed bank open
-       for 5,518 cycles, over the test's 5,000-cycle watchdog. No numeric
-       completion bound for accelerator accesses is specified.
+     - Slot 19 of the share period now serves new operations first in every
+       other period, and :doc:`interface` gives a completion bound. The bound
+       is loose (about 42,000 cycles for a lone one-line access with a
+       201-cycle host), because it lets every other tracker entry of the bank
+       have an operation ahead of the access's own, and nothing checks it yet.
+       With seed 575982 instead of its listed seed,
+       ``sys_snoop_latency_one_bank`` now keeps its longest read open 4,298
+       cycles (5,518 before). Giving slot 19 to new operations in every
+       period, as first proposed, left reads open over 5,000 cycles and
+       snoop data over 2,000 cycles late with the listed seed, because it
+       halved the share of the fills.
+   * - Gaps in the access completion bound
+     - The bound is stated for accesses to bank 0 only. The tracker refills
+       bank 0's offer for new operations first, so while misses to bank 0
+       take every entry that frees, bank 1 gets none, and the offers must be
+       refilled in turn for the bound to cover bank 1 (a tracker change). A
+       miss that waits for a way, a victim buffer entry or an eviction entry
+       can lose the freed resource to a younger miss again and again, because
+       waiters have no order. Under ``CLEAN_NODATA`` and ``CLEAN_E_DATA``
+       evictions without data can hold every entry. A replay that may merge
+       is granted only in slot 18, so an uncached write pull that takes the
+       write data buffer port in that slot in every period holds it back.
+       No directed test covers the review's patterns for the share slots
+       (merges closing the head snoop's row in slot 19, merges in held
+       cycles on alternating rows, fills refused the port in slot 18).

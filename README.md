@@ -92,9 +92,10 @@ target that measured them.
 | the same in write-back mode, warm cache, silent clean victims | at least 0.55 fills a cycle | 0.561 | `make test`, `sys_wb_fill_rate` |
 | the same, bursts of 1 to 16 lines at random starts | at least 0.55 fills a cycle | 0.558 | `make test`, `sys_stream_fill_random` |
 | the same, 5-line bursts on even lines, 60% in one bank | at least 0.55 fills a cycle | 0.559 | `make test`, `sys_stream_fill_even_five` |
-| snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 18 cycles, both banks | `make test`, `sys_snoop_latency` |
-| the same with all 32 snoops kept on one bank | at most 40 cycles | 37 cycles | `make test`, `sys_snoop_latency_one_bank` |
-| the same on one data row, with partial-write misses to that row | at most 40 cycles | 38 cycles | `make test`, `sys_snoop_latency_one_row` |
+| snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 14 cycles, both banks | `make test`, `sys_snoop_latency` |
+| the same with all 32 snoops kept on one bank | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_bank` |
+| the same on one data row, with partial-write misses to that row | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_row` |
+| accelerator access, handshake to last R beat or B, one bank under a snoop storm | at most the bound T of `doc/interface.rst` | longest read 5,078 cycles (4,298 with seed 575982), not yet checked against T | `make test`, `sys_snoop_latency_one_bank` |
 | the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 9 cycles | `make test`, `sys_snpcur_storm` |
 | clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 67 ps of slack | `make synth` |
 | clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -188 ps over 129 endpoints (accelerator port, tracker, tag pipe, control, eviction engine) | `make synth` |
