@@ -34,7 +34,13 @@ the requirements ask for but that has not been done is listed as well.
        endpoint before repair (worst slack 67 ps, against -55 ps over 189
        endpoints before the change), and its estimate with layout wires
        meets the clock with 0 ps of slack (14 ps before). The unit grew from
-       38,712 to 41,162 cells.
+       38,712 to 41,162 cells. In the whole design after that change
+       (557,163 cells) the worst slack before repair is -239 ps over 1,069
+       endpoints, led by the tracker's offer registers, and the estimate
+       with layout wires meets the clock with 62 ps of slack. The tag pipe's
+       worst path there now runs from the held state write through resolve
+       back into the state flops (-48 ps, 9 endpoints), because resolve takes
+       the previous push from the newest pending entry.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
        misses to that row, the worst snoop response measured is 36

@@ -97,9 +97,9 @@ target that measured them.
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_row` |
 | accelerator access, handshake to last R beat or B, one bank under a snoop storm | at most the bound T of `doc/interface.rst` | longest read 5,078 cycles (4,298 with seed 575982), not yet checked against T | `make test`, `sys_snoop_latency_one_bank` |
 | the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 9 cycles | `make test`, `sys_snpcur_storm` |
-| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 67 ps of slack | `make synth` |
-| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -188 ps over 129 endpoints (accelerator port, tracker, tag pipe, control, eviction engine) | `make synth` |
-| cells, registers, area | | 555,736 cells, 97,387 registers, 138,165 um2, 81 RAM macros | `make synth` |
+| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 62 ps of slack | `make synth` |
+| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -239 ps over 1,069 endpoints (tracker, accelerator port, control, tag pipe) | `make synth` |
+| cells, registers, area | | 557,163 cells, 97,791 registers, 138,566 um2, 81 RAM macros | `make synth` |
 | unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 28.9 ps, and the accelerator port does not route | `make pnr-unit` (figures per unit in `syn/README.rst`) |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
@@ -115,7 +115,7 @@ functional bins, each item not hit listed with its reason in `dv/coverage/`.
 proves 40 tasks at the reduced sizes given in
 [formal/README.rst](formal/README.rst), and the known issues say which
 properties are proved only in parts or checked only in simulation. `make
-mutants` kills 28 of the 30 planted faults of `dv/mutants/mutants.rst` and two
+mutants` kills 26 of the 28 planted faults of `dv/mutants/mutants.rst` and two
 are waived with their reasons. `make model` passed its 16 runs when the models
 last changed: the message and bank models hold, and each relaxed message-model variant and each
 bank model with a bypass, the CAM fold or the free hold switched off finds its
