@@ -283,8 +283,9 @@ The completion bound of :doc:`interface` ("Access completion bound") is
 built on these figures. A line of an access reaches its bank after the older
 lines of its direction, each granted within 160 cycles once it holds a
 tracker entry. In any window as long as the longest entry life, at least 120
-entries free, and because bank 0's offer is refilled first and its reads and
-writes take it in turn, a direction of bank 0 gets at least 50 of them. Each
+entries free, at most 16 of them go to evictions, the banks' offers are
+refilled in turn, and a bank's reads and writes take its offer in turn, so a
+direction of either bank gets at least 25 of them. Each
 tracker operation of the access's own entry waits for at most one operation
 of every other entry of the bank and the three already queued, 60 cycles
 each (the round G of 7,860 cycles). The access's own request, a wait for an

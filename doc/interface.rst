@@ -711,7 +711,7 @@ valid no later than t0 + T, with
 
 .. math::
 
-   T = 100 + 160 (Q + n) + \lceil (Q + n) / 50 \rceil \Lambda
+   T = 100 + 160 (Q + n) + \lceil (Q + n) / 25 \rceil \Lambda
        + (2 + J)(L + 128 C + 700) + (3 + 2J + D) G + O
 
 where G = 7,860 and Λ = M (L + 128 C + 700 + 2G) + D G. For a write, t0 is
@@ -747,12 +747,9 @@ the later of the AW handshake and the handshake of A's last W beat.
 
 The bound holds while RREADY and BREADY are high, the W beats of each write
 arrive without gaps from its AW, no mode change, flush or reset takes place,
-and the clean-victim field is ``CLEAN_SILENT``. It is given for accesses to
-bank 0 (address bit 6 clear). An access to bank 1 can wait longer while
-misses to bank 0 take every tracker entry that frees, because the tracker
-refills bank 0's offer first. Two more cases are not covered yet: a miss
-that keeps losing a freed way, victim buffer entry or eviction entry to
-younger misses, and a replay that may merge while the uncached write pull
-takes the write data buffer port in slot 18 of every share period (see
-:doc:`known_issues`). Note that the bound is loose, because it assumes that
-every tracker entry of the bank has work ready ahead of A's.
+and the clean-victim field is ``CLEAN_SILENT``. Two cases are not covered
+yet: a miss that keeps losing a freed way, victim buffer entry or eviction
+entry to younger misses, and a replay that may merge while the uncached
+write pull takes the write data buffer port in slot 18 of every share
+period (see :doc:`known_issues`). Note that the bound is loose, because it
+assumes that every tracker entry of the bank has work ready ahead of A's.

@@ -167,11 +167,7 @@ the requirements ask for but that has not been done is listed as well.
        snoop data over 2,000 cycles late with the listed seed, because it
        halved the share of the fills.
    * - Gaps in the access completion bound
-     - The bound is stated for accesses to bank 0 only. The tracker refills
-       bank 0's offer for new operations first, so while misses to bank 0
-       take every entry that frees, bank 1 gets none, and the offers must be
-       refilled in turn for the bound to cover bank 1 (a tracker change). A
-       miss that waits for a way, a victim buffer entry or an eviction entry
+     - A miss that waits for a way, a victim buffer entry or an eviction entry
        can lose the freed resource to a younger miss again and again, because
        waiters have no order. Under ``CLEAN_NODATA`` and ``CLEAN_E_DATA``
        evictions without data can hold every entry. A replay that may merge
