@@ -94,6 +94,51 @@ module chx_tb_host
   longint rsp_credit_starved_cycles;
   longint link_up_credit[3];
 
+  // Host answer time, from a request leaving the device to each grant or data message for it.
+  // The longest answer seen is the L of the access completion bound.
+  longint answer_request_cycle[1<<CQID_W];
+  bit answer_go_owed[1<<CQID_W];
+  bit answer_data_owed[1<<CQID_W];
+  bit answer_data_late[1<<CQID_W];
+  bit answer_upgrade[1<<CQID_W];
+  bit answer_write_owed[1<<CQID_W];
+  longint answer_pull_latency[1<<CQID_W];
+  longint answer_credit_wait[1<<CQID_W];
+  longint request_credit_wait;
+  longint answer_latency_max;
+  longint answer_count;
+
+  // Cycle of the oldest request still owed a grant or data, or -1
+  function automatic longint answer_oldest_open();
+    longint oldest = -1;
+    for (int cq = 0; cq < (1 << CQID_W); cq++)
+    if ((answer_go_owed[cq] || answer_data_owed[cq]) &&
+        (oldest < 0 || answer_request_cycle[cq] < oldest))
+      oldest = answer_request_cycle[cq];
+    return oldest;
+  endfunction
+
+  task automatic answer_clear();
+    foreach (answer_go_owed[cq]) begin
+      answer_go_owed[cq] = 1'b0;
+      answer_data_owed[cq] = 1'b0;
+      answer_data_late[cq] = 1'b0;
+      answer_write_owed[cq] = 1'b0;
+    end
+    request_credit_wait = 0;
+  endtask
+
+  task automatic answer_take(input int cq, input bit is_data);
+    longint latency = cycle - answer_request_cycle[cq];
+    if (is_data ? !(answer_data_owed[cq] || answer_data_late[cq]) : !answer_go_owed[cq]) return;
+    if (is_data) begin
+      answer_data_owed[cq] = 1'b0;
+      answer_data_late[cq] = 1'b0;
+    end else answer_go_owed[cq] = 1'b0;
+    answer_count++;
+    if (latency > answer_latency_max) answer_latency_max = latency;
+  endtask
+
   task automatic clear_snoop_latency();
     snoop_latency_max = 0;
     snoop_latency_sum = 0;
@@ -175,6 +220,7 @@ module chx_tb_host
       end
       foreach (snoop_open[i]) snoop_open[i] = 1'b0;
       snoops_open = 0;
+      answer_clear();
     end else begin
       // Link state
       if (link_ready_i !== 1'b1 && link_ready_i !== 1'b0 && !unknown_seen) begin
@@ -191,6 +237,7 @@ module chx_tb_host
         end
         foreach (snoop_open[i]) snoop_open[i] = 1'b0;
         snoops_open = 0;
+        answer_clear();
       end
       if (!link_up_q && link_ready_i) begin
         link_up_cycle = cycle;
@@ -219,6 +266,44 @@ module chx_tb_host
         snoop_accept_cycle[h2d_req_o.uqid] = cycle;
       end
       if (snoops_open > 0 && d2h_given[1] <= 0) rsp_credit_starved_cycles++;
+
+      // Open and close host answers. An upgrade granted E may still get data, when a snoop
+      // took its shared copy first, so its data stays owed until the next request on the tag.
+      // A request counts from the start of any wait for a request credit since the one before,
+      // and write data adds its own wait for a data credit after the write-pull.
+      if (d2h_req_valid_i === 1'b1) begin
+        automatic int cq = int'(d2h_req_i.cqid);
+        answer_request_cycle[cq] = cycle - request_credit_wait;
+        request_credit_wait = 0;
+        answer_write_owed[cq] = 1'b0;
+        answer_go_owed[cq] = 1'b1;
+        answer_data_owed[cq] = d2h_req_i.opcode inside {D2H_RD_SHARED, D2H_RD_OWN};
+        answer_data_late[cq] = 1'b0;
+        answer_upgrade[cq] = d2h_req_i.opcode == D2H_RD_OWN_NO_DATA;
+      end
+      if (h2d_rsp_valid_o && link_up_q) begin
+        automatic int cq = int'(h2d_rsp_o.cqid);
+        if (answer_go_owed[cq] && answer_upgrade[cq] && h2d_rsp_o.opcode == H2D_GO &&
+            h2d_rsp_o.state == GO_E)
+          answer_data_late[cq] = 1'b1;
+        if (answer_go_owed[cq] && h2d_rsp_o.opcode != H2D_GO) begin
+          answer_write_owed[cq] = 1'b1;
+          answer_pull_latency[cq] = cycle - answer_request_cycle[cq];
+          answer_credit_wait[cq] = 0;
+        end
+        answer_take(cq, 1'b0);
+      end
+      if (h2d_data_valid_o && link_up_q) answer_take(int'(h2d_data_o.cqid), 1'b1);
+      if (d2h_data_valid_i === 1'b1 && !d2h_data_i.is_snoop &&
+          answer_write_owed[d2h_data_i.tag[CQID_W-1:0]]) begin
+        automatic int cq = int'(d2h_data_i.tag[CQID_W-1:0]);
+        answer_write_owed[cq] = 1'b0;
+        if (answer_pull_latency[cq] + answer_credit_wait[cq] > answer_latency_max)
+          answer_latency_max = answer_pull_latency[cq] + answer_credit_wait[cq];
+      end
+      if (link_up_q && d2h_given[0] <= 0) request_credit_wait++;
+      if (link_up_q && d2h_given[2] <= 0)
+        foreach (answer_write_owed[cq]) if (answer_write_owed[cq]) answer_credit_wait[cq]++;
 
       // Count messages by kind
       if (d2h_req_valid_i === 1'b1) d2h_req_count[d2h_req_i.opcode]++;

@@ -8,4 +8,5 @@ dv/tb/chx_tb_host.sv
 dv/tb/chx_tb_axi.sv
 dv/tb/chx_tb_apb.sv
 dv/tb/chx_tb_cov.sv
+dv/tb/chx_tb_bound.sv
 dv/tb/tb.sv

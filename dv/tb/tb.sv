@@ -180,6 +180,42 @@ module tb;
       .apb_rsp_i       (apb_rsp)
   );
 
+  longint host_oldest_open;
+  always @(negedge clk) host_oldest_open = host.answer_oldest_open();
+
+  chx_tb_bound bound (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .axi_aw_valid_i    (axi_aw_valid),
+      .axi_aw_ready_i    (axi_aw_ready),
+      .axi_aw_i          (axi_aw),
+      .axi_w_valid_i     (axi_w_valid),
+      .axi_w_ready_i     (axi_w_ready),
+      .axi_b_valid_i     (axi_b_valid),
+      .axi_b_ready_i     (axi_b_ready),
+      .axi_b_i           (axi_b),
+      .axi_ar_valid_i    (axi_ar_valid),
+      .axi_ar_ready_i    (axi_ar_ready),
+      .axi_ar_i          (axi_ar),
+      .axi_r_valid_i     (axi_r_valid),
+      .axi_r_ready_i     (axi_r_ready),
+      .axi_r_i           (axi_r),
+      .h2d_req_valid_i   (h2d_req_valid),
+      .h2d_req_i         (h2d_req),
+      .h2d_rsp_valid_i   (h2d_rsp_valid),
+      .h2d_rsp_i         (h2d_rsp),
+      .h2d_data_valid_i  (h2d_data_valid),
+      .h2d_data_i        (h2d_data),
+      .d2h_req_valid_i   (d2h_req_valid),
+      .d2h_req_i         (d2h_req),
+      .link_ready_i      (link_ready),
+      .apb_req_i         (apb_req),
+      .apb_rsp_i         (apb_rsp),
+      .irq_i             (irq),
+      .host_latency_max_i(host.answer_latency_max),
+      .host_oldest_open_i(host_oldest_open)
+  );
+
   // Model errors become testbench errors
   int model_errors_seen;
   always @(negedge clk) begin

@@ -227,6 +227,7 @@ task automatic finish_test();
 endtask
 
 task automatic verdict();
+  bound.finish();
   test_done = 1'b1;
   if (error_count == 0) $display("TEST PASSED");
   else begin
