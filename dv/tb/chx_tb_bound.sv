@@ -73,7 +73,7 @@ module chx_tb_bound
     longint deferred_start;
     bit bank1;
     longint outside_start[OutsideCount];
-    bit reported;
+    bit noted;
   } access_t;
 
   access_t reads_open[AXI_IDS][$];
@@ -108,13 +108,15 @@ module chx_tb_bound
   longint accesses_checked;
   longint accesses_outside[OutsideCount];
   longint accesses_outside_over[OutsideCount];
-  longint worst_latency = -1;
-  longint worst_bound;
-  access_t worst_access;
-  real worst_ratio = -1.0;
-  longint worst_ratio_latency;
-  longint worst_ratio_bound;
-  longint violations;
+  longint slowest_latency = -1;
+  access_t slowest_access;
+  longint slowest_deferred;
+  real closest_ratio = -1.0;
+  longint closest_latency;
+  longint closest_bound;
+  access_t over_access[$];
+  longint over_latency[$];
+  longint over_deferred[$];
 
   // Access completion bound, in cycles from t0 (the AR handshake, or for a write the later of
   // its AW and its last W beat) to the last R beat or the B
@@ -236,22 +238,30 @@ module chx_tb_bound
     return -1;
   endfunction
 
-  // Returns whether the access has been reported, so that it is reported once
+  // Returns whether the access has been noted as over its bound, so that it is noted once.
+  // L can still grow, so a completed access over its bound is judged again at the end of the
+  // test with the final L, and an open one is compared with the longest answer so far or the
+  // age of the oldest answer still owed.
   function automatic bit judge(input access_t access, input bit complete);
     longint latency;
     longint bound;
     longint latency_used;
     int outside;
-    if (!access.started) return access.reported;
+    if (!access.started) return access.noted;
     latency = cycle - access.t0;
     latency_used = host_latency_max_i;
     if (!complete && host_oldest_open_i >= 0 && cycle - host_oldest_open_i > latency_used)
       latency_used = cycle - host_oldest_open_i;
     bound = access_bound(access, latency_used, snoops_deferred - access.deferred_start,
-                         outside_cycles[OutsideDrain] != access.outside_start[OutsideDrain]);
+                         is_outside(access, OutsideDrain));
     outside = outside_first(access);
     if (complete) begin
       accesses_done++;
+      if (latency > slowest_latency) begin
+        slowest_latency = latency;
+        slowest_access = access;
+        slowest_deferred = snoops_deferred - access.deferred_start;
+      end
       if (outside >= 0) begin
         for (int which = 0; which < OutsideCount; which++)
         if (is_outside(access, which)) begin
@@ -260,52 +270,38 @@ module chx_tb_bound
         end
       end else begin
         accesses_checked++;
-        if (latency > worst_latency) begin
-          worst_latency = latency;
-          worst_bound = bound;
-          worst_access = access;
-        end
-        if (real'(latency) / real'(bound) > worst_ratio) begin
-          worst_ratio = real'(latency) / real'(bound);
-          worst_ratio_latency = latency;
-          worst_ratio_bound = bound;
+        if (real'(latency) / real'(bound) > closest_ratio) begin
+          closest_ratio = real'(latency) / real'(bound);
+          closest_latency = latency;
+          closest_bound = bound;
         end
       end
     end
-    if (latency <= bound || access.reported) return access.reported;
-    if (outside >= 0) begin
-      tb_info($sformatf(
-              "access bound not applied: %s from cycle %0d open %0d cycles, over %0d, with %s",
-              describe(access),
-              access.t0,
-              latency,
-              bound,
-              outside_name(outside)
-              ));
-      return 1'b1;
+    if (latency <= bound) return access.noted;
+    if (complete && outside < 0) begin
+      over_access.push_back(access);
+      over_latency.push_back(latency);
+      over_deferred.push_back(snoops_deferred - access.deferred_start);
     end
-    violations++;
-    tb_error($sformatf(
-             "access bound: %s started in cycle %0d %s after %0d cycles, bound %0d (L %0d, Q %0d, J %0d, M %0d, D %0d)",
-             describe(access),
-             access.t0,
-             complete ? "completed" : "still open",
-             latency,
-             bound,
-             latency_used,
-             access.older_lines,
-             access.same_line_ops,
-             access.line_ops_max,
-             snoops_deferred - access.deferred_start
-             ));
+    if (access.noted) return 1'b1;
+    tb_info($sformatf(
+            "access bound: %s from cycle %0d %s %0d cycles, over %0d with L %0d so far%s",
+            describe(access),
+            access.t0,
+            complete ? "completed after" : "still open after",
+            latency,
+            bound,
+            latency_used,
+            outside >= 0 ? {", not applied with ", outside_name(outside)} : ""
+            ));
     return 1'b1;
   endfunction
 
   task automatic judge_open(input int id);
     for (int n = 0; n < reads_open[id].size(); n++)
-    reads_open[id][n].reported = judge(reads_open[id][n], 1'b0);
+    reads_open[id][n].noted = judge(reads_open[id][n], 1'b0);
     for (int n = 0; n < writes_open[id].size(); n++)
-    writes_open[id][n].reported = judge(writes_open[id][n], 1'b0);
+    writes_open[id][n].noted = judge(writes_open[id][n], 1'b0);
   endtask
 
   function automatic access_t open_access(input bit is_write, input axi_ax_t ax);
@@ -320,7 +316,7 @@ module chx_tb_bound
     access.beats = 0;
     access.line_ops_max = 0;
     access.deferred_start = snoops_deferred;
-    access.reported = 1'b0;
+    access.noted = 1'b0;
     access.bank1 = 1'b0;
     foreach (access.line[k]) if (access.line[k][0]) access.bank1 = 1'b1;
     for (int which = 0; which < OutsideCount; which++)
@@ -471,24 +467,52 @@ module chx_tb_bound
     end
   end
 
-  // Check what is still open and print the figures, before the verdict
+  // Judge the accesses over their bound with the final L, check what is still open, and print
+  // the figures, before the verdict
   task automatic finish();
+    longint latency = host_latency_max_i;
     for (int id = 0; id < AXI_IDS; id++) judge_open(id);
-    $display("MEASURE host_answer_max_cycles %0d", host_latency_max_i);
+    foreach (over_access[n]) begin
+      longint bound = access_bound(over_access[n], latency, over_deferred[n], 1'b0);
+      if (over_latency[n] > bound)
+        tb_error($sformatf(
+                 "access bound: %s started in cycle %0d completed after %0d cycles, bound %0d (L %0d, Q %0d, J %0d, M %0d, D %0d)",
+                 describe(over_access[n]),
+                 over_access[n].t0,
+                 over_latency[n],
+                 bound,
+                 latency,
+                 over_access[n].older_lines,
+                 over_access[n].same_line_ops,
+                 over_access[n].line_ops_max,
+                 over_deferred[n]
+                 ));
+    end
+    for (int id = 0; id < AXI_IDS; id++) begin
+      for (int n = 0; n < reads_open[id].size(); n++) check_open(reads_open[id][n]);
+      for (int n = 0; n < writes_open[id].size(); n++) check_open(writes_open[id][n]);
+    end
+
+    $display("MEASURE host_answer_max_cycles %0d", latency);
+    if (slowest_latency >= 0) begin
+      $display("MEASURE access_latency_max_cycles %0d", slowest_latency);
+      $display("MEASURE access_latency_max_bound_cycles %0d",
+               access_bound(slowest_access, latency, slowest_deferred,
+                            is_outside(slowest_access, OutsideDrain)));
+      tb_info($sformatf("access bound: slowest access %s in %0d cycles%s", describe(slowest_access),
+                        slowest_latency, outside_first(slowest_access) >= 0 ?
+                        {", outside the bound with ", outside_name(outside_first(slowest_access))} :
+                        ""));
+    end
     $display("MEASURE access_bound_checked %0d", accesses_checked);
-    if (worst_latency >= 0) begin
-      $display("MEASURE access_latency_max_cycles %0d", worst_latency);
-      $display("MEASURE access_latency_max_bound_cycles %0d", worst_bound);
-      $display("MEASURE access_bound_ratio_max %0.4f", worst_ratio);
+    if (accesses_checked != 0) begin
+      $display("MEASURE access_bound_ratio_max %0.4f", closest_ratio);
       tb_info($sformatf(
-              "access bound: %0d of %0d accesses checked, slowest %s in %0d cycles against %0d, closest %0d against %0d",
+              "access bound: %0d of %0d accesses checked, the closest in %0d cycles against %0d",
               accesses_checked,
               accesses_done,
-              describe(worst_access),
-              worst_latency,
-              worst_bound,
-              worst_ratio_latency,
-              worst_ratio_bound
+              closest_latency,
+              closest_bound
               ));
     end else begin
       tb_info($sformatf("access bound: none of %0d accesses checked", accesses_done));
@@ -501,6 +525,24 @@ module chx_tb_bound
               outside_name(which),
               accesses_outside_over[which]
               ));
+  endtask
+
+  // An access still open at the end is over its bound when the bound has passed
+  task automatic check_open(input access_t access);
+    longint latency = cycle - access.t0;
+    longint bound;
+    if (!access.started || outside_first(access) >= 0) return;
+    bound = access_bound(access, host_latency_max_i, snoops_deferred - access.deferred_start,
+                         1'b0);
+    if (latency > bound)
+      tb_error($sformatf(
+               "access bound: %s started in cycle %0d still open after %0d cycles, bound %0d (L %0d)",
+               describe(access),
+               access.t0,
+               latency,
+               bound,
+               host_latency_max_i
+               ));
   endtask
 
 endmodule
