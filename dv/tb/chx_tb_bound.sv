@@ -40,10 +40,13 @@ module chx_tb_bound
     // Host answer time from the host driver: longest so far, and the oldest request still owed
     // an answer (-1 when none is)
     input longint host_latency_max_i,
-    input longint host_oldest_open_i
+    input longint host_oldest_open_i,
+
+    // Longest run without a device-to-host credit while the device has something to send
+    input longint host_credit_gap_i
 );
 
-  localparam longint TrackerRound = 40 * (TRK_ENTRIES - 1 + 4);
+  localparam longint TrackerRound = 60 * (TRK_ENTRIES - 1 + 3 + 1);
   localparam longint HostQueue = 700;
 
   // Conditions the specification's bound does not cover
@@ -121,18 +124,16 @@ module chx_tb_bound
   // Access completion bound, in cycles from t0 (the AR handshake, or for a write the later of
   // its AW and its last W beat) to the last R beat or the B
   function automatic longint access_bound(input access_t access, input longint host_latency,
-                                          input longint deferred, input bit drain);
+                                          input longint credit_gap, input longint deferred);
     longint lines = access.lines;
     longint queued = longint'(access.older_lines) + lines;
     longint joined = access.same_line_ops;
     longint per_line = access.line_ops_max == 0 ? 1 : access.line_ops_max;
-    longint slot_period = drain ? 160 : 80;
-    longint window = per_line * (host_latency + HostQueue + 2 * TrackerRound) +
-        deferred * TrackerRound;
-    longint output_wait = access.is_write ? 64 : 128 * lines;
-    return 50 + slot_period * queued + ((queued + 49) / 50) * window +
-        (2 + joined) * (host_latency + HostQueue) + (2 + 2 * joined + deferred) * TrackerRound +
-        output_wait;
+    longint round_trip = host_latency + 128 * credit_gap + HostQueue;
+    longint window = per_line * (round_trip + 2 * TrackerRound) + deferred * TrackerRound;
+    longint output_wait = access.is_write ? 64 : 64 * lines;
+    return 100 + 160 * queued + ((queued + 49) / 50) * window + (2 + joined) * round_trip +
+        (3 + 2 * joined + deferred) * TrackerRound + output_wait;
   endfunction
 
   function automatic string outside_name(input int which);
@@ -146,10 +147,11 @@ module chx_tb_bound
     endcase
   endfunction
 
+  // Strings are chosen with if, because Verilator pads a conditional between literals
   function automatic string describe(input access_t access);
-    return $sformatf(
-        "%s ID %0d addr %h (%0d lines)", access.is_write ? "write" : "read", access.id,
-        access.addr, access.lines);
+    string kind = "read";
+    if (access.is_write) kind = "write";
+    return $sformatf("%s ID %0d addr %h (%0d lines)", kind, access.id, access.addr, access.lines);
   endfunction
 
   // Line of each beat, by the AXI burst rules
@@ -247,13 +249,15 @@ module chx_tb_bound
     longint bound;
     longint latency_used;
     int outside;
+    string state;
+    string reason;
     if (!access.started) return access.noted;
     latency = cycle - access.t0;
     latency_used = host_latency_max_i;
     if (!complete && host_oldest_open_i >= 0 && cycle - host_oldest_open_i > latency_used)
       latency_used = cycle - host_oldest_open_i;
-    bound = access_bound(access, latency_used, snoops_deferred - access.deferred_start,
-                         is_outside(access, OutsideDrain));
+    bound = access_bound(access, latency_used, host_credit_gap_i,
+                         snoops_deferred - access.deferred_start);
     outside = outside_first(access);
     if (complete) begin
       accesses_done++;
@@ -284,15 +288,18 @@ module chx_tb_bound
       over_deferred.push_back(snoops_deferred - access.deferred_start);
     end
     if (access.noted) return 1'b1;
+    state = "still open after";
+    if (complete) state = "completed after";
+    if (outside >= 0) reason = {", not applied with ", outside_name(outside)};
     tb_info($sformatf(
             "access bound: %s from cycle %0d %s %0d cycles, over %0d with L %0d so far%s",
             describe(access),
             access.t0,
-            complete ? "completed after" : "still open after",
+            state,
             latency,
             bound,
             latency_used,
-            outside >= 0 ? {", not applied with ", outside_name(outside)} : ""
+            reason
             ));
     return 1'b1;
   endfunction
@@ -471,17 +478,19 @@ module chx_tb_bound
   // the figures, before the verdict
   task automatic finish();
     longint latency = host_latency_max_i;
+    string reason;
     for (int id = 0; id < AXI_IDS; id++) judge_open(id);
     foreach (over_access[n]) begin
-      longint bound = access_bound(over_access[n], latency, over_deferred[n], 1'b0);
+      longint bound = access_bound(over_access[n], latency, host_credit_gap_i, over_deferred[n]);
       if (over_latency[n] > bound)
         tb_error($sformatf(
-                 "access bound: %s started in cycle %0d completed after %0d cycles, bound %0d (L %0d, Q %0d, J %0d, M %0d, D %0d)",
+                 "access bound: %s started in cycle %0d completed after %0d cycles, bound %0d (L %0d, C %0d, Q %0d, J %0d, M %0d, D %0d)",
                  describe(over_access[n]),
                  over_access[n].t0,
                  over_latency[n],
                  bound,
                  latency,
+                 host_credit_gap_i,
                  over_access[n].older_lines,
                  over_access[n].same_line_ops,
                  over_access[n].line_ops_max,
@@ -494,15 +503,15 @@ module chx_tb_bound
     end
 
     $display("MEASURE host_answer_max_cycles %0d", latency);
+    $display("MEASURE credit_gap_max_cycles %0d", host_credit_gap_i);
     if (slowest_latency >= 0) begin
       $display("MEASURE access_latency_max_cycles %0d", slowest_latency);
       $display("MEASURE access_latency_max_bound_cycles %0d",
-               access_bound(slowest_access, latency, slowest_deferred,
-                            is_outside(slowest_access, OutsideDrain)));
+               access_bound(slowest_access, latency, host_credit_gap_i, slowest_deferred));
+      if (outside_first(slowest_access) >= 0)
+        reason = {", outside the bound with ", outside_name(outside_first(slowest_access))};
       tb_info($sformatf("access bound: slowest access %s in %0d cycles%s", describe(slowest_access),
-                        slowest_latency, outside_first(slowest_access) >= 0 ?
-                        {", outside the bound with ", outside_name(outside_first(slowest_access))} :
-                        ""));
+                        slowest_latency, reason));
     end
     $display("MEASURE access_bound_checked %0d", accesses_checked);
     if (accesses_checked != 0) begin
@@ -532,16 +541,17 @@ module chx_tb_bound
     longint latency = cycle - access.t0;
     longint bound;
     if (!access.started || outside_first(access) >= 0) return;
-    bound = access_bound(access, host_latency_max_i, snoops_deferred - access.deferred_start,
-                         1'b0);
+    bound = access_bound(access, host_latency_max_i, host_credit_gap_i,
+                         snoops_deferred - access.deferred_start);
     if (latency > bound)
       tb_error($sformatf(
-               "access bound: %s started in cycle %0d still open after %0d cycles, bound %0d (L %0d)",
+               "access bound: %s started in cycle %0d still open after %0d cycles, bound %0d (L %0d, C %0d)",
                describe(access),
                access.t0,
                latency,
                bound,
-               host_latency_max_i
+               host_latency_max_i,
+               host_credit_gap_i
                ));
   endtask
 

@@ -102,13 +102,18 @@ module chx_tb_host
   bit answer_data_late[1<<CQID_W];
   bit answer_upgrade[1<<CQID_W];
   bit answer_write_owed[1<<CQID_W];
-  longint answer_pull_latency[1<<CQID_W];
-  longint answer_credit_wait[1<<CQID_W];
-  longint request_credit_wait;
   longint answer_latency_max;
   longint answer_count;
 
-  // Cycle of the oldest request still owed a grant or data, or -1
+  // Credit gaps: the longest run of cycles without a credit while the device has something to
+  // send, the C of the bound. The device's queue is not seen, so a request is taken to have
+  // waited through every cycle without a request credit since the request before it, and data
+  // is owed from a write-pull or a forwarding snoop response until it leaves.
+  longint credit_gap_max;
+  longint request_gap;
+  longint data_gap;
+  int snoop_data_owed;
+  bit snoop_data_early[256];
   function automatic longint answer_oldest_open();
     longint oldest = -1;
     for (int cq = 0; cq < (1 << CQID_W); cq++)
@@ -125,7 +130,10 @@ module chx_tb_host
       answer_data_late[cq] = 1'b0;
       answer_write_owed[cq] = 1'b0;
     end
-    request_credit_wait = 0;
+    request_gap = 0;
+    data_gap = 0;
+    snoop_data_owed = 0;
+    foreach (snoop_data_early[uqid]) snoop_data_early[uqid] = 1'b0;
   endtask
 
   task automatic answer_take(input int cq, input bit is_data);
@@ -269,41 +277,44 @@ module chx_tb_host
 
       // Open and close host answers. An upgrade granted E may still get data, when a snoop
       // took its shared copy first, so its data stays owed until the next request on the tag.
-      // A request counts from the start of any wait for a request credit since the one before,
-      // and write data adds its own wait for a data credit after the write-pull.
       if (d2h_req_valid_i === 1'b1) begin
         automatic int cq = int'(d2h_req_i.cqid);
-        answer_request_cycle[cq] = cycle - request_credit_wait;
-        request_credit_wait = 0;
+        answer_request_cycle[cq] = cycle;
         answer_write_owed[cq] = 1'b0;
         answer_go_owed[cq] = 1'b1;
         answer_data_owed[cq] = d2h_req_i.opcode inside {D2H_RD_SHARED, D2H_RD_OWN};
         answer_data_late[cq] = 1'b0;
         answer_upgrade[cq] = d2h_req_i.opcode == D2H_RD_OWN_NO_DATA;
+        if (request_gap > credit_gap_max) credit_gap_max = request_gap;
+        request_gap = 0;
       end
       if (h2d_rsp_valid_o && link_up_q) begin
         automatic int cq = int'(h2d_rsp_o.cqid);
         if (answer_go_owed[cq] && answer_upgrade[cq] && h2d_rsp_o.opcode == H2D_GO &&
             h2d_rsp_o.state == GO_E)
           answer_data_late[cq] = 1'b1;
-        if (answer_go_owed[cq] && h2d_rsp_o.opcode != H2D_GO) begin
-          answer_write_owed[cq] = 1'b1;
-          answer_pull_latency[cq] = cycle - answer_request_cycle[cq];
-          answer_credit_wait[cq] = 0;
-        end
+        if (answer_go_owed[cq] && h2d_rsp_o.opcode != H2D_GO) answer_write_owed[cq] = 1'b1;
         answer_take(cq, 1'b0);
       end
       if (h2d_data_valid_o && link_up_q) answer_take(int'(h2d_data_o.cqid), 1'b1);
-      if (d2h_data_valid_i === 1'b1 && !d2h_data_i.is_snoop &&
-          answer_write_owed[d2h_data_i.tag[CQID_W-1:0]]) begin
-        automatic int cq = int'(d2h_data_i.tag[CQID_W-1:0]);
-        answer_write_owed[cq] = 1'b0;
-        if (answer_pull_latency[cq] + answer_credit_wait[cq] > answer_latency_max)
-          answer_latency_max = answer_pull_latency[cq] + answer_credit_wait[cq];
+
+      // Credit gaps
+      if (d2h_rsp_valid_i === 1'b1 && d2h_rsp_i.opcode inside {RSP_S_FWD_M, RSP_I_FWD_M, RSP_V_FWD_V})
+      begin
+        if (snoop_data_early[d2h_rsp_i.uqid]) snoop_data_early[d2h_rsp_i.uqid] = 1'b0;
+        else snoop_data_owed++;
       end
-      if (link_up_q && d2h_given[0] <= 0) request_credit_wait++;
-      if (link_up_q && d2h_given[2] <= 0)
-        foreach (answer_write_owed[cq]) if (answer_write_owed[cq]) answer_credit_wait[cq]++;
+      if (d2h_data_valid_i === 1'b1 && d2h_data_i.is_snoop) begin
+        if (snoop_data_owed > 0) snoop_data_owed--;
+        else snoop_data_early[d2h_data_i.tag] = 1'b1;
+      end
+      if (d2h_data_valid_i === 1'b1 && !d2h_data_i.is_snoop)
+        answer_write_owed[d2h_data_i.tag[CQID_W-1:0]] = 1'b0;
+      if (link_up_q && d2h_given[0] <= 0) request_gap++;
+      if (link_up_q && d2h_given[2] <= 0 && (snoop_data_owed > 0 || answer_write_owed.or() != 0))
+        data_gap++;
+      else data_gap = 0;
+      if (data_gap > credit_gap_max) credit_gap_max = data_gap;
 
       // Count messages by kind
       if (d2h_req_valid_i === 1'b1) d2h_req_count[d2h_req_i.opcode]++;

@@ -213,7 +213,8 @@ module tb;
       .apb_rsp_i         (apb_rsp),
       .irq_i             (irq),
       .host_latency_max_i(host.answer_latency_max),
-      .host_oldest_open_i(host_oldest_open)
+      .host_oldest_open_i(host_oldest_open),
+      .host_credit_gap_i (host.credit_gap_max)
   );
 
   // Model errors become testbench errors
