@@ -81,8 +81,6 @@ module chx_tb_bound
 
   access_t reads_open[AXI_IDS][$];
   access_t writes_open[AXI_IDS][$];
-  int unsigned reads_open_count;
-  int unsigned writes_open_count;
 
   // Writes still owed W beats, in AW order
   axi_id_t w_order_id[$];
@@ -240,10 +238,10 @@ module chx_tb_bound
     return -1;
   endfunction
 
-  // Returns whether the access has been noted as over its bound, so that it is noted once.
-  // L can still grow, so a completed access over its bound is judged again at the end of the
-  // test with the final L, and an open one is compared with the longest answer so far or the
-  // age of the oldest answer still owed.
+  // Return whether the access has been noted as over its bound, so that it is noted once. L
+  // and C can still grow, so a completed access over its bound is judged again at the end of
+  // the test, and an open one is compared with the longest answer so far or the age of the
+  // oldest answer still owed.
   function automatic bit judge(input access_t access, input bit complete);
     longint latency;
     longint bound;
@@ -336,8 +334,6 @@ module chx_tb_bound
       reads_open[id].delete();
       writes_open[id].delete();
     end
-    reads_open_count = 0;
-    writes_open_count = 0;
     w_order_id.delete();
     w_order_beats.delete();
     line_ops.delete();
@@ -349,7 +345,7 @@ module chx_tb_bound
     clean_policy_set = 1'b0;
   endtask
 
-  // Conditions outside the bound
+  // Track the conditions outside the bound
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (axi_r_ready_i !== 1'b1 || axi_b_ready_i !== 1'b1) outside_cycles[OutsideReady]++;
@@ -359,7 +355,7 @@ module chx_tb_bound
       if (chx_model_stat("host_violations_expected", 0) != 0)
         outside_cycles[OutsideIllegalHost]++;
 
-      // Register writes and reads that start and end a drain or set the clean-victim field
+      // Follow the register accesses that start and end a drain or set the clean-victim field
       if (apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready && !apb_rsp_i.pslverr) begin
         if (apb_req_i.pwrite && apb_req_i.paddr == REG_CMD && apb_req_i.pwdata[1:0] != 0)
           drain_active = 1'b1;
@@ -375,7 +371,7 @@ module chx_tb_bound
     irq_q = irq_i === 1'b1;
   end
 
-  // Grants without their data, and the snoops that meet them
+  // Count the snoops that meet a grant without its data
   always @(posedge clk_i) begin
     if (rst_ni && link_ready_i === 1'b1) begin
       if (h2d_req_valid_i && granted_lines.exists(longint'(h2d_req_i.line))) snoops_deferred++;
@@ -422,18 +418,16 @@ module chx_tb_bound
         foreach (access.line[k]) line_op_add(access.line[k]);
         if (access.line_ops_max < line_ops_max) access.line_ops_max = line_ops_max;
         reads_open[axi_ar_i.id].push_back(access);
-        reads_open_count++;
       end
       if (axi_aw_valid_i === 1'b1 && axi_aw_ready_i === 1'b1) begin
         automatic access_t access = open_access(1'b1, axi_aw_i);
         foreach (access.line[k]) line_op_add(access.line[k]);
         writes_open[axi_aw_i.id].push_back(access);
-        writes_open_count++;
         w_order_id.push_back(axi_aw_i.id);
         w_order_beats.push_back(int'(axi_aw_i.len) + 1);
       end
 
-      // The last W beat of a write starts its bound
+      // Start a write's bound at its last W beat
       if (axi_w_valid_i === 1'b1 && axi_w_ready_i === 1'b1 && w_order_id.size() != 0) begin
         w_order_beats[0]--;
         if (w_order_beats[0] == 0) begin
@@ -457,7 +451,6 @@ module chx_tb_bound
         if (reads_open[axi_r_i.id][0].beats >= access.lines) begin
           void'(judge(reads_open[axi_r_i.id][0], 1'b1));
           void'(reads_open[axi_r_i.id].pop_front());
-          reads_open_count--;
         end
       end
       if (axi_b_valid_i === 1'b1 && axi_b_ready_i === 1'b1 && writes_open[axi_b_i.id].size() != 0)
@@ -466,16 +459,15 @@ module chx_tb_bound
         foreach (access.line[k]) line_op_remove(access.line[k]);
         void'(judge(access, 1'b1));
         void'(writes_open[axi_b_i.id].pop_front());
-        writes_open_count--;
       end
 
-      // Accesses still open, every 64 cycles
+      // Check the accesses still open every 64 cycles
       if (cycle % 64 == 0) for (int id = 0; id < AXI_IDS; id++) judge_open(id);
     end
   end
 
-  // Judge the accesses over their bound with the final L, check what is still open, and print
-  // the figures, before the verdict
+  // Judge the accesses over their bound with the final L and C, check what is still open, and
+  // print the figures, before the verdict
   task automatic finish();
     longint latency = host_latency_max_i;
     string reason;
