@@ -227,6 +227,7 @@ task automatic finish_test();
 endtask
 
 task automatic verdict();
+  bound.finish();
   test_done = 1'b1;
   if (error_count == 0) $display("TEST PASSED");
   else begin
@@ -443,6 +444,7 @@ initial begin
     "reset_mid_traffic": test_reset_mid_traffic();
 `include "chx_tb_tests_sys.svh"
 `include "chx_tb_tests_mut.svh"
+`include "chx_tb_tests_progress.svh"
 `include "chx_tb_tests_proto.svh"
 `include "chx_tb_tests_race.svh"
     default: begin
