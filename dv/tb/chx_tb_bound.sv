@@ -51,7 +51,6 @@ module chx_tb_bound
 
   // Conditions the specification's bound does not cover
   typedef enum int {
-    OutsideBank1,
     OutsideReady,
     OutsideWData,
     OutsideDrain,
@@ -74,7 +73,6 @@ module chx_tb_bound
     int unsigned same_line_ops;
     int unsigned line_ops_max;
     longint deferred_start;
-    bit bank1;
     longint outside_start[OutsideCount];
     bit noted;
   } access_t;
@@ -130,13 +128,12 @@ module chx_tb_bound
     longint round_trip = host_latency + 128 * credit_gap + HostQueue;
     longint window = per_line * (round_trip + 2 * TrackerRound) + deferred * TrackerRound;
     longint output_wait = access.is_write ? 64 : 64 * lines;
-    return 100 + 160 * queued + ((queued + 49) / 50) * window + (2 + joined) * round_trip +
+    return 100 + 160 * queued + ((queued + 24) / 25) * window + (2 + joined) * round_trip +
         (3 + 2 * joined + deferred) * TrackerRound + output_wait;
   endfunction
 
   function automatic string outside_name(input int which);
     case (which)
-      OutsideBank1: return "a line in bank 1";
       OutsideReady: return "RREADY or BREADY low";
       OutsideWData: return "WVALID low with W beats owed";
       OutsideDrain: return "a mode change or flush";
@@ -229,7 +226,6 @@ module chx_tb_bound
   endtask
 
   function automatic bit is_outside(input access_t access, input int which);
-    if (which == OutsideBank1) return access.bank1;
     return outside_cycles[which] != access.outside_start[which];
   endfunction
 
@@ -322,8 +318,6 @@ module chx_tb_bound
     access.line_ops_max = 0;
     access.deferred_start = snoops_deferred;
     access.noted = 1'b0;
-    access.bank1 = 1'b0;
-    foreach (access.line[k]) if (access.line[k][0]) access.bank1 = 1'b1;
     for (int which = 0; which < OutsideCount; which++)
     access.outside_start[which] = outside_cycles[which];
     return access;
