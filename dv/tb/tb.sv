@@ -218,5 +218,6 @@ module tb;
   `include "chx_tb_tests.svh"
   `include "chx_tb_tests_sys.svh"
   `include "chx_tb_tests_mut.svh"
+  `include "chx_tb_tests_share.svh"
 
 endmodule

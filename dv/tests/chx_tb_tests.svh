@@ -443,6 +443,7 @@ initial begin
     "reset_mid_traffic": test_reset_mid_traffic();
 `include "chx_tb_tests_sys.svh"
 `include "chx_tb_tests_mut.svh"
+`include "chx_tb_tests_share.svh"
 `include "chx_tb_tests_proto.svh"
 `include "chx_tb_tests_race.svh"
     default: begin
