@@ -439,3 +439,106 @@ proposal was dropped.
        5-line even bursts 0.559 fills a cycle.
      - ``sys_stream_fill_rate``, ``sys_wb_fill_rate``,
        ``sys_stream_fill_random``, ``sys_stream_fill_even_five`` (pass)
+
+Joined evictions and the bank share slots
+-----------------------------------------
+
+Two changes were reviewed from the requirements, the architecture and the
+interface specification before their RTL was written. The first states the
+eviction reserve as a count of the entries that carry accelerator
+operations, joined evictions included, in place of a rule change for
+replays on eviction entries. The second gives new operations a share slot of
+their own while snoops wait, so that an access does not wait for all of its
+bank's tracker work, and the interface specification gains a completion
+bound for accelerator accesses. The review found that the share change as
+first proposed could break the 40-cycle snoop bound and starve work at the
+write data buffer port, and the arbitration that was built differs from the
+proposal as the rows say.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R38
+     - All 32 snoops aim at one data row of bank 0 while partial-write hits
+       alternate between that row and another. With slot 19 given to new
+       operations, the write on the snoops' row lands there in every period
+       and closes the row for the first two slots of the next, so snoops get
+       16 slots in 20 and the slowest response is about 42 cycles.
+     - high
+     - While snoops wait, an operation that may merge is granted only in
+       slot 18, and never in a cycle whose head snoop is held, so snoops
+       lose at most one slot in 20.
+     - ``chx_tag_pipe_arb`` proof (snoop granted within 5 cycles);
+       ``sys_snoop_latency_one_row`` (36 cycles, pass);
+       ``share_merge_rows`` (34 cycles, pass)
+   * - R39
+     - The write data buffer port alternates between the banks and the share
+       period is even, so a stormed bank's write-class fills could be refused
+       the port in every slot 18 and lose slot 19 to new reads.
+     - high
+     - A bank asks for the port only for its own write-class pick, which
+       during a storm happens only in share slots and held cycles, so the
+       port's round robin gives the stormed bank the grant unless it won the
+       cycle before. A tracker operation refused the port in slot 18 is
+       retried first in slot 19. A replay that may merge and is refused by
+       the uncached write pull in every slot 18 remains open and is listed
+       in the known issues.
+     - ``chx_tag_pipe_arb`` proof (tracker operation within 60 cycles with
+       the port granted in the share slots); ``share_port_parity`` (pass)
+   * - R40
+     - If a cycle whose head snoop is held goes to the next source, partial
+       writes placed on the row of the snoop behind the head close each
+       snoop's row in turn, and every snoop costs two cycles, about 64
+       cycles of queueing.
+     - high
+     - A held cycle is never given to an operation that may merge.
+     - ``chx_tag_pipe_arb`` proof; ``share_merge_alternate`` (33 cycles, pass)
+   * - R41
+     - Under the proposal tracker work shares slot 18 with tag writes and gets
+       one slot in 40, which the first form of the completion bound did not
+       count.
+     - medium
+     - Slot 18 serves tracker work first and slot 19 serves it first in
+       every other period (the proposal gave slot 19 to new operations in
+       every period, which left reads in ``sys_snoop_latency_one_bank`` open
+       over 5,000 cycles because it halved the fills' share). The bound uses
+       the proved 60-cycle grant of a tracker operation.
+     - ``chx_tag_pipe_arb`` proof; ``sys_snoop_latency_one_bank`` (pass)
+   * - R42
+     - The tracker refilled bank 0's request offer before bank 1's. While
+       misses to bank 0 take every entry that frees, bank 1 is never offered
+       one.
+     - medium
+     - The banks' request offers are refilled in turn: a bank whose offer
+       stays empty beside a refill of the other bank's gets the next one
+       first (``a_offer_turn`` in ``chx_tracker_tokens_chk``).
+     - ``a_offer_turn`` in every top-level test; ``share_offer_refill`` (pass; the 120-entry limit is not visible at the ports)
+   * - R43
+     - L covers the host's answer time but not the wait for D2H credits, so a
+       host that returns credits slowly exceeds any bound written in L
+       alone.
+     - medium
+     - The bound has a credit term C, the longest run in which the device
+       has a message and no credit for it, counted 128 times a round trip.
+     - ``chx_tb_bound`` measures C in every top-level test
+   * - R44
+     - A drain started by software holds accesses to other ranges behind it,
+       and reset abandons accesses, so no bound of the proposed form holds
+       across them.
+     - low
+     - The bound is stated for periods with no mode change, flush or reset.
+     - ``doc/interface.rst``; ``chx_tb_bound`` counts such accesses apart
+   * - R45
+     - The list of entries that count against the 120 left out entries of
+       the replaying kind, so a checker built from it would undercount.
+     - low
+     - The operation-limit check counts request, upgrade, uncached write,
+       waiting and replaying entries, offers, reserved entries and joined
+       evictions.
+     - ``a_operation_limit`` in every top-level test
