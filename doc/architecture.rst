@@ -454,19 +454,20 @@ none) it sends a tracker operation to its bank:
 Each bank's issue logic picks one entry a cycle. A completion that a grant or
 data message makes ready in the cycle it is accepted is picked beside the
 issue arbiter when the arbiter has no entry to offer. The arbiter's pointer
-moves on the arbiter's own grants only, so the host channel registers reach
-it only through the fill buffer read port that the banks share. No entry is picked in a cycle whose
-results report a lost shared copy, because that entry may be an upgrade whose
-grant was just applied and that must now wait for its data. The pick is registered and
-applied to its entry in the next cycle, where the operation is built, and the
-built operation is offered to the bank in the cycle after that, straight from
-its register when no older operation is queued. A fill reads the fill buffer
-through the host channel interface in the cycle after its pick, addressed from
-the picked entry's registers, and the line returns in the cycle the operation
-is first offered, so ``trk_bank_op_o.data`` holds the line.
-Evictions are answered through the eviction engine (``trk_evb_pull_o``) and
-uncached writes through the accelerator port (``trk_axi_pull_o``). An entry
-is freed when its host transaction is complete and its wait list is empty.
+moves on the arbiter's own grants only, so the host channel registers reach it
+only through the fill buffer read port that the banks share. No entry is
+picked in a cycle whose results report a lost shared copy, because that entry
+may be an upgrade whose grant was just applied and that must now wait for its
+data. The pick is registered and applied to its entry in the next cycle, where
+the operation is built, and the built operation is offered to the bank in the
+cycle after that, straight from its register when no older operation is
+queued. A fill reads the fill buffer through the host channel interface in the
+cycle after its pick, addressed from the picked entry's registers, and the
+line returns in the cycle the operation is first offered, so
+``trk_bank_op_o.data`` holds the line. Evictions are answered through the
+eviction engine (``trk_evb_pull_o``) and uncached writes through the
+accelerator port (``trk_axi_pull_o``). An entry is freed when its host
+transaction is complete and its wait list is empty.
 
 An entry that a lookup of either bank matched in s3 is not freed in that
 cycle. The result of that lookup is then in the result register, and an
