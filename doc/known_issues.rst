@@ -11,24 +11,55 @@ the requirements ask for but that has not been done is listed as well.
    * - Item
      - Reason
    * - Timing at 400 MHz
-     - The full-size netlist before repair still has failing endpoints
-       (``make synth``: worst slack -188 ps, total -6,957 ps over 129
-       endpoints, against -221 ps over 726 on the RTL before the timing
-       changes of the tracker entries, the tracker offers, the tag pipe's
-       pending tag writes, the read buffer's round-robin mask and the
-       violation log). The worst paths run from the read buffer's order list
-       pop register into the read stage and its round-robin pointer
-       (-188 ps), from the tracker's offer registers into its own refill
-       count (-129 ps), from the tag pipe's way state through victim choice
-       into the pending tag writes (-98 ps), from the tracker entries
+     - The full-size netlist before repair still has failing endpoints. On
+       the RTL before the tracker's result and tag paths were shortened
+       (bb8d102), ``make synth`` gave a worst slack of -188 ps and a total
+       of -6,957 ps over 129 endpoints, against -221 ps over 726 on the RTL
+       before the timing changes of the tracker entries, the tracker offers,
+       the tag pipe's pending tag writes, the read buffer's round-robin mask
+       and the violation log. Its worst paths ran from the read buffer's
+       order list pop register into the read stage and its round-robin
+       pointer (-188 ps), from the tracker's offer registers into its own
+       refill count (-129 ps), from the tag pipe's way state through victim
+       choice into the pending tag writes (-98 ps), from the tracker entries
        through the same-cycle completion pick into the issue arbiter
        (-85 ps), from the B order list into the B register (-30 ps) and from
-       the APB request into the drain range register (-11 ps). Slack before
-       repair moves by up to a few hundred ps between runs, because the
-       synthesis tool trades slack for area. The estimate with layout wires
-       meets the clock with 67 ps of slack. Later changes gave the read
-       buffer a size parameter for the proofs, with the same logic at its
-       default.
+       the APB request into the drain range register (-11 ps). The estimate
+       with layout wires met the clock with 67 ps of slack.
+
+       On 813aa45, synthesis judges that a build for speed would have about
+       829 ps to spare and trades that time for area, so the netlist has
+       517,977 cells instead of 555,736. The estimate meets the clock with
+       86 ps of slack. Before repair the worst slack is -367 ps, with a total
+       of -41,681 ps over 396 endpoints, in the control unit (from the APB
+       request into the drain range, -367 ps), the tag pipe (-97 ps), the
+       tracker (-79 ps over 13 endpoints) and the accelerator port (-74 ps).
+       The tracker's paths from its offer registers into the refill count and
+       from its entries into the issue arbiter no longer fail. Its worst
+       paths now run from the bank's result register into the entries' issue view
+       (-79 ps) and from the issue pick into the offers (-68 ps). Because of
+       the trade for area, the other units' figures cannot be compared with
+       those above. The tracker synthesized alone
+       (``make synth SYNTH_TOP=chx_tracker``) is not traded. Its figures
+       before repair are given below, with its ports timed at 750 ps from an
+       ideal clock, beside the slack of the estimate with layout wires:
+
+       ========  ==========  ===========  =========  ============
+       Commit    Worst, ps   Total, ps    Endpoints  Estimate, ps
+       ========  ==========  ===========  =========  ============
+       bb8d102   -344        -128,228     1,609      6
+       f0736da   -274        -103,490     929        21
+       813aa45   -290        -168,150     1,878      13
+       ========  ==========  ===========  =========  ============
+
+       Alone, the tracker's offer registers no longer reach the refill count
+       with negative slack, and the bank results reach the offers at -54 ps
+       on 813aa45, against -181 ps on bb8d102. Its worst paths there run from
+       the host response into the violation queue, the entries' issue view
+       and the issue arbiter's pointer. Slack before repair moves by up to a
+       few hundred ps between runs, because the synthesis tool trades slack
+       for area. Later changes gave the read buffer a size parameter for the
+       proofs, with the same logic at its default.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
        misses to that row, the worst snoop response measured is 38
@@ -55,14 +86,21 @@ the requirements ask for but that has not been done is listed as well.
        yet.
    * - Tracker misses setup in layout
      - ``chx_tracker`` routes with no DRC violation and meets hold at both
-       corners, but misses setup at WC by 28.9 ps on 9 endpoints
-       (``make pnr-unit``, second attempt, at 30% utilization). The paths run
-       from the bank's done and upgrade-lost indexes into the done candidate
-       of ``chx_tracker_tokens`` and through the offer refill into its refill
-       count, and from the data message tag and the pull done index into the
-       entry registers. Each carries 270 to 620 ps of hold buffers, because
-       the tracker's clock tree (about 450 ps at WC) is far deeper than the
-       150 ps port clock latency, so an RTL change is needed. The first
+       corners, but misses setup at WC (``make pnr-unit``, at 30%
+       utilization). Its input paths carry hold buffers, because its clock
+       tree (394 to 460 ps at WC) is far deeper than the 150 ps port clock
+       latency, and the padding of a short path lands on a long one where
+       both share a net. The layout on b8f0f48 missed by 28.9 ps on
+       9 endpoints, from the bank's done and upgrade-lost indexes into the
+       offers and from the data message tag and the pull done index into the
+       entries. Those paths now meet setup. The layout on f0736da missed by
+       24.7 ps on 10 endpoints (the registered pick one-hot of the issue
+       logic and its operation FIFO), and the one on 813aa45 misses by
+       51.5 ps on 5 endpoints: from bank 1's request line into the CAM
+       match register, and from the host response into the issue pick and
+       its arbiter's pointer. Each of the remaining input paths must be kept
+       apart from the short paths of the same input bits, or the input
+       registered where the specification's timing allows it. The first
        attempt, at the common 45% utilization, was stopped after 1 h 45 min
        in global routing with no progress on its overflow.
    * - Accelerator port does not route

@@ -96,10 +96,10 @@ target that measured them.
 | the same with all 32 snoops kept on one bank | at most 40 cycles | 37 cycles | `make test`, `sys_snoop_latency_one_bank` |
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 38 cycles | `make test`, `sys_snoop_latency_one_row` |
 | the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 9 cycles | `make test`, `sys_snpcur_storm` |
-| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 67 ps of slack | `make synth` |
-| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -188 ps over 129 endpoints (accelerator port, tracker, tag pipe, control, eviction engine) | `make synth` |
-| cells, registers, area | | 555,736 cells, 97,387 registers, 138,165 um2, 81 RAM macros | `make synth` |
-| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 28.9 ps, and the accelerator port does not route | `make pnr-unit` (figures per unit in `syn/README.rst`) |
+| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 86 ps of slack | `make synth` |
+| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -367 ps over 396 endpoints (control, tag pipe, tracker, accelerator port) | `make synth` |
+| cells, registers, area | | 517,977 cells, 97,131 registers, 134,119 um2, 81 RAM macros | `make synth` |
+| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 51.5 ps, and the accelerator port does not route | `make pnr-unit` (figures per unit in `syn/README.rst`) |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
 The synthesis figures were measured on the RTL with every timing change, and
