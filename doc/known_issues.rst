@@ -11,24 +11,38 @@ the requirements ask for but that has not been done is listed as well.
    * - Item
      - Reason
    * - Timing at 400 MHz
-     - The full-size netlist before repair still has failing endpoints
-       (``make synth``: worst slack -188 ps, total -6,957 ps over 129
-       endpoints, against -221 ps over 726 on the RTL before the timing
-       changes of the tracker entries, the tracker offers, the tag pipe's
-       pending tag writes, the read buffer's round-robin mask and the
-       violation log). The paths from the read buffer's order list pop
-       register into the read stage and its round-robin pointer (-188 ps),
-       from the B order list into the B register (-30 ps), from the APB
-       request into the drain range register (-11 ps), from the tag pipe's
-       way state through victim choice into the pending tag writes (-98 ps),
-       from the tracker's offer registers into its refill count (-129 ps)
-       and from the tracker entries through the completion pick into the
-       issue arbiter (-85 ps) were then mended in the RTL. Each unit run of
-       ``make synth`` on its changed RTL shows those paths passing.
-       Slack before repair moves by up to a few hundred ps between runs,
-       because the synthesis tool trades slack for area, and once a path is
-       mended it can judge the clock loose and leave long compare chains and
-       high fan-out nets to layout.
+     - The full-size netlist before repair still has failing endpoints.
+       On the final RTL ``make synth`` gives a worst slack of -171 ps and a
+       total of -11,641 ps over 289 endpoints (524,388 cells), and the
+       estimate with layout wires meets the clock with 71 ps of slack. The
+       failing paths run from the tag pipe's state write register into the
+       eviction engine's entry registers (-171 ps, 164 endpoints), from the
+       accelerator port's write split into the read split queue (-73 ps, 92
+       endpoints), inside the tracker's issue logic (-30 ps, 32 endpoints)
+       and within the tag pipe (-3 ps, 1 endpoint). Earlier in this round of
+       changes the paths named in the previous list were mended in the RTL:
+       the read buffer's order list pop into the read stage and its
+       round-robin pointer (-188 ps), the B order list into the B register
+       (-30 ps), the APB request into the drain range register (-11 ps), the
+       tag pipe's way state through victim choice into the pending tag
+       writes (-98 ps), the tracker's offer registers into its refill count
+       (-129 ps) and the tracker entries through the completion pick into
+       the issue arbiter (-85 ps). None of them fails in the final run. Slack
+       before repair moves by up to a few hundred ps between runs, because
+       the synthesis tool trades slack for area. The tracker synthesized
+       alone (``make synth SYNTH_TOP=chx_tracker``, ports at 750 ps from an
+       ideal clock) is not traded:
+
+       ========  ==========  ===========  =========  ============
+       Commit    Worst, ps   Total, ps    Endpoints  Estimate, ps
+       ========  ==========  ===========  =========  ============
+       bb8d102   -344        -128,228     1,609      6
+       f0736da   -274        -103,490     929        21
+       813aa45   -290        -168,150     1,878      13
+       ========  ==========  ===========  =========  ============
+
+       Alone, its worst paths run from the host response into the violation
+       queue, the entries' issue view and the issue arbiter's pointer.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
        misses to that row, the worst snoop response measured is 36
@@ -50,14 +64,21 @@ the requirements ask for but that has not been done is listed as well.
        the reports.
    * - Tracker misses setup in layout
      - ``chx_tracker`` routes with no DRC violation and meets hold at both
-       corners, but misses setup at WC by 28.9 ps on 9 endpoints
-       (``make pnr-unit``, second attempt, at 30% utilization). The paths run
-       from the bank's done and upgrade-lost indexes into the done candidate
-       of ``chx_tracker_tokens`` and through the offer refill into its refill
-       count, and from the data message tag and the pull done index into the
-       entry registers. Each carries 270 to 620 ps of hold buffers, because
-       the tracker's clock tree (about 450 ps at WC) is far deeper than the
-       150 ps port clock latency, so an RTL change is needed. The first
+       corners, but misses setup at WC (``make pnr-unit``, at 30%
+       utilization). Its input paths carry hold buffers, because its clock
+       tree (394 to 460 ps at WC) is far deeper than the 150 ps port clock
+       latency, and the padding of a short path lands on a long one where
+       both share a net. The layout on b8f0f48 missed by 28.9 ps on
+       9 endpoints, from the bank's done and upgrade-lost indexes into the
+       offers and from the data message tag and the pull done index into the
+       entries. Those paths now meet setup. The layout on f0736da missed by
+       24.7 ps on 10 endpoints (the registered pick one-hot of the issue
+       logic and its operation FIFO), and the one on 813aa45 misses by
+       51.5 ps on 5 endpoints: from bank 1's request line into the CAM
+       match register, and from the host response into the issue pick and
+       its arbiter's pointer. Each of the remaining input paths must be kept
+       apart from the short paths of the same input bits, or the input
+       registered where the specification's timing allows it. The first
        attempt, at the common 45% utilization, was stopped after 1 h 45 min
        in global routing with no progress on its overflow.
    * - Accelerator port layout fails

@@ -97,10 +97,10 @@ target that measured them.
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_row` |
 | accelerator access, handshake to last R beat or B, one bank under a snoop storm | at most the bound T of `doc/interface.rst` | longest read 5,078 cycles (4,298 with seed 575982), not yet checked against T | `make test`, `sys_snoop_latency_one_bank` |
 | the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 9 cycles | `make test`, `sys_snpcur_storm` |
-| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 62 ps of slack | `make synth` |
-| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -239 ps over 1,069 endpoints (tracker, accelerator port, control, tag pipe) | `make synth` |
-| cells, registers, area | | 557,163 cells, 97,791 registers, 138,566 um2, 81 RAM macros | `make synth` |
-| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 28.9 ps, and the accelerator port leaves 7 DRC violations and misses setup at WC by 2.4 ps | `make pnr-unit` (figures per unit in `syn/README.rst`) |
+| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 71 ps of slack | `make synth` |
+| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -171 ps, total -11,641 ps over 289 endpoints (eviction engine from the tag pipe state, accelerator port split, tracker issue) | `make synth` |
+| cells, registers, area | | 524,388 cells, 97,713 registers, 135,149 um2, 81 RAM macros | `make synth` |
+| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 51.5 ps, and the accelerator port leaves 7 DRC violations and misses setup at WC by 2.4 ps | `make pnr-unit` (figures per unit in `syn/README.rst`) |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
 The synthesis figures were measured on the RTL with every timing change, and
