@@ -7,10 +7,13 @@ build=${BUILD:-build}
 pattern=${TESTS:-}
 jobs=${JOBS:-$(nproc)}
 timeout_seconds=${TEST_TIMEOUT:-600}
+wall_factor=${TEST_WALL_FACTOR:-8}
 simulator=${SIMULATOR:-poppy}
+costs=${TEST_COSTS:-.ci/costs.txt}
 
 usage() {
-  echo "usage: $0 [--list FILE] [--build DIR] [--tests REGEX] [--jobs N] [--timeout S]" >&2
+  echo "usage: $0 [--list FILE] [--build DIR] [--tests REGEX] [--jobs N] [--timeout S]" \
+    "[--costs FILE]" >&2
   exit 2
 }
 
@@ -40,17 +43,31 @@ run_one() {
     esac
   done
 
+  # Limit processor time, so a loaded machine gives a slower run rather than a failure, and keep
+  # a wall limit for a run that stops making progress
+  local wall_seconds=$((wall_factor * timeout_seconds)) cpu_times processor
+  local command=("$simulator" sim --threads 1 --timescale 1ns/1ps -f "$filelist" --top "$top"
+    --seed "$seed" "${words[@]}")
   start=$SECONDS
   status=0
+  echo "# ${command[*]}" >"$log"
+  TIMEFORMAT='%U %S'
   {
-    echo "# $simulator sim --timescale 1ns/1ps -f $filelist --top $top --seed $seed ${words[*]}"
-    timeout --kill-after=10 "$timeout_seconds" \
-      "$simulator" sim --timescale 1ns/1ps -f "$filelist" --top "$top" --seed "$seed" "${words[@]}"
-  } >"$log" 2>&1 || status=$?
+    time {
+      (ulimit -t "$timeout_seconds" &&
+        exec timeout --kill-after=10 "$wall_seconds" "${command[@]}") >>"$log" 2>&1
+    }
+  } 2>"$directory/times.txt" || status=$?
+  read -r -a cpu_times < <(tail -n 1 "$directory/times.txt") || cpu_times=(0 0)
+  processor=$(awk -v user="${cpu_times[0]:-0}" -v sys="${cpu_times[1]:-0}" \
+    'BEGIN { printf "%.0f", user + sys }')
 
-  if [[ $status -eq 124 || $status -eq 137 ]]; then
+  if [[ $status -eq 124 || $status -eq 137 && $((SECONDS - start)) -ge $wall_seconds ]]; then
     verdict="FAIL"
-    echo "# timeout after ${timeout_seconds}s" >>"$log"
+    echo "# timeout after ${wall_seconds}s of wall time" >>"$log"
+  elif [[ $status -eq 152 || $status -eq 137 ]]; then
+    verdict="FAIL"
+    echo "# timeout after ${timeout_seconds} processor seconds" >>"$log"
   elif [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$log" &&
     ! grep -q -E '^(ERROR|FATAL):|^%(Error|Fatal)|TEST FAILED|Assertion failed|AssertFail' "$log"; then
     verdict="PASS"
@@ -62,7 +79,7 @@ run_one() {
     verdict="KNOWN-$verdict"
   fi
   # Print the verdict and the first errors in one write, so parallel jobs do not interleave
-  local report="$verdict $name ($((SECONDS - start))s, exit $status, $log)"
+  local report="$verdict $name ($((SECONDS - start))s, ${processor}s processor, exit $status, $log)"
   if [[ $verdict == *FAIL ]]; then
     details=$(grep -m 3 -E '^(ERROR|FATAL):|^%(Error|Fatal)|error:|TEST FAILED|timeout after' "$log" || true)
     [[ -n $details ]] || details=$(tail -n 2 "$log")
@@ -84,6 +101,7 @@ while [[ $# -gt 0 ]]; do
     --tests) pattern=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) timeout_seconds=$2; shift 2 ;;
+    --costs) costs=$2; shift 2 ;;
     *) usage ;;
   esac
 done
@@ -118,20 +136,23 @@ while read -r name filelist top seed rest; do
   printf '%s\n' "$known $name $filelist $top $seed ${rest:-}" >>"$records"
 done <"$list"
 
-# Start the tests that took longest in the last run first
+# Start the longest tests first, by the processor seconds of the last run where this build
+# folder has one, and by the committed costs otherwise
 results="$build/tests/results.txt"
-if [[ -f $results ]]; then
-  awk 'NR == FNR { if ($3 ~ /^\([0-9]+s,$/) time[$2] = substr($3, 2) + 0; next }
-       { print (($2 in time) ? time[$2] : 0) "\t" $0 }' "$results" "$records" |
-    sort -s -t $'\t' -k1,1nr | cut -f2- >"$records.sorted"
-  mv "$records.sorted" "$records"
-fi
+last=$results
+[[ -f $costs ]] || costs=/dev/null
+[[ -f $last ]] || last=/dev/null
+awk 'FILENAME == ARGV[1] { if ($1 == "test") time[$2] = $3 + 0; next }
+     FILENAME == ARGV[2] { if ($4 ~ /^[0-9]+s$/) time[$2] = $4 + 0; next }
+     { print (($2 in time) ? time[$2] : 0) "\t" $0 }' "$costs" "$last" "$records" |
+  sort -s -t $'\t' -k1,1nr | cut -f2- >"$records.sorted"
+mv "$records.sorted" "$records"
 
 selected=$(wc -l <"$records")
-echo "running $selected tests from $list on $jobs jobs, ${timeout_seconds}s each"
+echo "running $selected tests from $list on $jobs jobs, ${timeout_seconds} processor seconds each"
 
 # Run in parallel and print each verdict as it arrives
-export BUILD=$build SIMULATOR=$simulator TEST_TIMEOUT=$timeout_seconds
+export BUILD=$build SIMULATOR=$simulator TEST_TIMEOUT=$timeout_seconds TEST_WALL_FACTOR=$wall_factor
 xargs -r -d '\n' -n 1 -P "$jobs" "$0" --one <"$records" | tee "$results"
 
 passed=$(grep -c '^PASS ' "$results" || true)

@@ -5,4 +5,5 @@ TEST_LIST ?= dv/tests/tests.list
 TEST_TIMEOUT ?= 600
 
 test_run = BUILD=$(BUILD) SIMULATOR=$(SIMULATOR) TEST_TIMEOUT=$(TEST_TIMEOUT) \
-  $(TEST_RUNNER) --list $(TEST_LIST) $(if $(TESTS),--tests '$(TESTS)')
+  $(TEST_RUNNER) --list $(TEST_LIST) $(if $(CI_COSTS),--costs $(CI_COSTS)) \
+  $(if $(TESTS),--tests '$(TESTS)')
