@@ -29,7 +29,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/gatesim.mk
 
-.PHONY: help ci ci-coverage lint lint-design lint-checkers lint-common test elab \
+.PHONY: help ci ci-simulate ci-coverage ci-prove costs lint lint-design lint-checkers lint-common test elab \
   elab-common coverage coverage-build formal mutants model synth pnr pnr-unit gatesim clean
 
 help:
@@ -45,14 +45,41 @@ help:
 	@echo "make pnr         layout of every unit, equivalence, and gatesim (PNR_UNITS=list)"
 	@echo "make pnr-unit    layout and equivalence of one unit (PNR_UNIT=name)"
 	@echo "make gatesim     smoke test and reset from unknown state on the synthesized netlist"
+	@echo "make costs       rewrite .ci/costs.txt from the results of the last runs"
 	@echo "make model, mutants"
 
-ci: lint test elab mutants ci-coverage
+# Run three chains at once, each on JOBS jobs, so the cores stay busy while one chain waits on a
+# long build or a long run. Every limit inside them is in processor time, so sharing the cores
+# makes a run slower but does not fail it.
+CI_CHAINS := ci-simulate ci-coverage ci-prove
+CI_COSTS := .ci/costs.txt
 
-# Run the proofs beside coverage, because the coverage builds and the proofs leave most cores
-# idle for much of their time. The tests run alone, since their limit is in wall-clock time.
+ci:
+	@$(MAKE) --no-print-directory -k -j$(words $(CI_CHAINS)) $(CI_CHAINS)
+
+ci-simulate:
+	@status=0; $(call ci_step,lint) || status=1; $(call ci_step,test) || status=1; \
+	  $(call ci_step,mutants) || status=1; exit $$status
+
 ci-coverage:
-	@$(MAKE) --no-print-directory -j2 coverage formal
+	@$(call ci_step,coverage)
+
+ci-prove:
+	@status=0; $(call ci_step,elab) || status=1; $(call ci_step,formal) || status=1; exit $$status
+
+# Run one target with its name before each line, and report its wall and processor time
+define ci_step
+( start=$$SECONDS; status=0; TIMEFORMAT='%U %S'; mkdir -p $(BUILD); \
+  { time { $(MAKE) --no-print-directory $(1) 2>&1 | sed -u 's/^/[$(1)] /'; }; } \
+    2>$(BUILD)/ci-$(1).times || status=$$?; \
+  echo "ci: $(1) took $$((SECONDS - start))s and \
+$$(tail -n 1 $(BUILD)/ci-$(1).times | awk '{ printf "%.0f", $$1 + $$2 }')s processor, exit $$status"; \
+  exit $$status )
+endef
+
+# Processor seconds of every CI job, from the results of the last test, coverage and formal runs
+costs:
+	.ci/costs.py --build $(BUILD) --out $(CI_COSTS)
 
 # Lint
 verilator_lint = $(VERILATOR) --lint-only -Wall --assert $(LINT_WAIVERS)
@@ -105,7 +132,7 @@ COVERAGE_TIMEOUT ?= 3000
 
 coverage_run = TEST_LIST=$(TEST_LIST) COVERAGE_OUT=$(BUILD)/coverage JOBS=$(JOBS) TESTS='$(TESTS)' \
   COVERAGE_TIMEOUT=$(COVERAGE_TIMEOUT) COVERAGE_TARGET=$(COVERAGE_TARGET) \
-  TEST_RESULTS=$(BUILD)/tests/results.txt dv/coverage/run.sh
+  COVERAGE_COSTS=$(CI_COSTS) dv/coverage/run.sh
 
 coverage:
 	$(coverage_run)
@@ -122,7 +149,7 @@ FORMAL_TIMEOUT ?= 600
 formal:
 	@rm -rf $(FORMAL_DIR)
 	SBY=$(SBY) formal/run.sh --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) --out $(FORMAL_DIR) \
-	  $(if $(FORMAL_TASKS),--tasks '$(FORMAL_TASKS)')
+	  --costs $(CI_COSTS) $(if $(FORMAL_TASKS),--tasks '$(FORMAL_TASKS)')
 
 # Synthesis and timing of the whole design (SYNTH_TOP=unit for one unit)
 synth: | require-design
@@ -136,7 +163,7 @@ MUTANT_FLAGS ?=
 mutants:
 	SIMULATOR=$(SIMULATOR) dv/mutants/run.py --table $(MUTANT_TABLE) \
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out $(BUILD)/mutants \
-	  --durations $(BUILD)/tests/results.txt $(MUTANT_FLAGS)
+	  --costs $(CI_COSTS) $(MUTANT_FLAGS)
 
 # Steps not yet in place
 

@@ -4,7 +4,7 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 [--jobs N] [--timeout SECONDS] [--out DIR] [--tasks REGEX]" >&2
+  echo "usage: $0 [--jobs N] [--timeout SECONDS] [--out DIR] [--tasks REGEX] [--costs FILE]" >&2
   exit 2
 }
 
@@ -12,15 +12,18 @@ jobs=2
 timeout_seconds=600
 out=build/formal
 pattern=
+costs=/dev/null
 while [[ $# -gt 0 ]]; do
   case $1 in
     --jobs) jobs=$2; shift 2 ;;
     --timeout) timeout_seconds=$2; shift 2 ;;
     --out) out=$2; shift 2 ;;
     --tasks) pattern=$2; shift 2 ;;
+    --costs) costs=$2; shift 2 ;;
     *) usage ;;
   esac
 done
+[[ -f $costs ]] || costs=/dev/null
 
 formal_dir=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
@@ -34,28 +37,44 @@ for file in "$formal_dir"/*.sby; do
     sed "s/^/$unit /"
 done | { if [[ -n $pattern ]]; then grep -E -- "$pattern" || true; else cat; fi; } >"$out/tasks.txt"
 
+# Start the longest tasks first
+awk 'FILENAME == ARGV[1] { if ($1 == "formal") time[$2] = $3 + 0; next }
+     { key = $1 "/" $2; print ((key in time) ? time[key] : 0) "\t" $0 }' "$costs" "$out/tasks.txt" |
+  sort -s -t $'\t' -k1,1nr | cut -f2- >"$out/tasks.sorted"
+mv "$out/tasks.sorted" "$out/tasks.txt"
+
 count=$(wc -l <"$out/tasks.txt")
 if [[ $count -eq 0 ]]; then
   echo "error: no formal task selected" >&2
   exit 1
 fi
-echo "formal: $count tasks on $jobs jobs, ${timeout_seconds}s each"
+echo "formal: $count tasks on $jobs jobs, ${timeout_seconds} processor seconds each"
 
-# Run one task and report it
+# Run one task and report it. Each process of a task gets the limit in processor time, so a
+# loaded machine does not fail a proof that would pass, and the task gets eight times the
+# limit in wall time.
 run_task() {
-  local unit=$1 task=$2 start=$SECONDS status log
+  local unit=$1 task=$2 start=$SECONDS status log processor
   log=$OUT/$unit-$task.log
   set +e
-  (cd "$FORMAL_DIR" && timeout --kill-after=10 "$TIMEOUT" "$SBY" -f -d "$OUT/$unit-$task" \
-    "$unit.sby" "$task") >"$log" 2>&1
+  TIMEFORMAT='%U %S'
+  {
+    time {
+      (cd "$FORMAL_DIR" && ulimit -t "$TIMEOUT" &&
+        exec timeout --kill-after=10 $((8 * TIMEOUT)) "$SBY" -f -d "$OUT/$unit-$task" \
+          "$unit.sby" "$task") >"$log" 2>&1
+    }
+  } 2>"$OUT/$unit-$task.times"
   status=$?
   set -e
+  processor=$(tail -n 1 "$OUT/$unit-$task.times" | awk '{ printf "%.0f", $1 + $2 }')
+  local took="$((SECONDS - start))s, ${processor:-0}s processor"
   if [[ $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
-    echo "PASS $unit $task ($((SECONDS - start))s)"
-  elif [[ $status -eq 124 || $status -eq 137 ]]; then
-    echo "FAIL $unit $task (timeout after $((SECONDS - start))s)"
+    echo "PASS $unit $task ($took)"
+  elif [[ $status -eq 124 || $status -eq 137 || $status -eq 152 ]]; then
+    echo "FAIL $unit $task ($took, timeout, $log)"
   else
-    echo "FAIL $unit $task ($((SECONDS - start))s, $log)"
+    echo "FAIL $unit $task ($took, $log)"
     grep -m 3 -E 'failed assertion|unreached cover|ERROR' "$log" | sed 's/^/    /' || true
   fi
 }

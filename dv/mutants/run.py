@@ -61,8 +61,8 @@ def main():
     parser.add_argument("--ids", help="comma-separated ids, instead of every enabled unit")
     parser.add_argument("--out", default=str(ROOT / "build/mutants"))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds a test")
-    parser.add_argument("--durations", help="results of a test run, to start long tests first")
+    parser.add_argument("--timeout", type=int, default=300, help="processor seconds a test")
+    parser.add_argument("--costs", help="processor seconds of each test, to start long tests first")
     parser.add_argument("--record", action="store_true", help="write the statuses to the table")
     args = parser.parse_args()
 
@@ -73,12 +73,13 @@ def main():
                                         else row["unit"] in enabled)]
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    print(f"mutants: {len(selected)} of {len(rows)} rows, {args.jobs} jobs, {args.timeout}s a test")
+    print(f"mutants: {len(selected)} of {len(rows)} rows, {args.jobs} jobs, "
+          f"{args.timeout} processor seconds a test")
 
     # Order every run longest test first, each test's own run ahead of its mutants
     seconds = {}
-    if args.durations and Path(args.durations).is_file():
-        for match in re.finditer(r"^\S+ (\S+) \((\d+)s,", Path(args.durations).read_text(), re.M):
+    if args.costs and Path(args.costs).is_file():
+        for match in re.finditer(r"^test (\S+) (\d+)$", Path(args.costs).read_text(), re.M):
             seconds[match.group(1)] = int(match.group(2))
     names = sorted({row["test"] for row in selected if row["test"] in tests})
     runs = [(name, None) for name in names] + [(row["test"], row) for row in selected
