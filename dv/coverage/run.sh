@@ -2,41 +2,57 @@
 # Coverage under Verilator
 set -euo pipefail
 
+HERE=$(cd "$(dirname "$0")" && pwd)
 list=${TEST_LIST:-dv/tests/tests.list}
 out=${COVERAGE_OUT:-build/coverage}
 jobs=${JOBS:-$(nproc)}
 cpu_limit=${COVERAGE_TIMEOUT:-3000}
 target=${COVERAGE_TARGET:-90}
 pattern=${TESTS:-}
-durations=${TEST_RESULTS:-}
+costs=${COVERAGE_COSTS:-}
 
 for tool in verilator verilator_coverage; do
   command -v $tool >/dev/null || { echo "error: $tool is not on PATH" >&2; exit 1; }
 done
 [[ -f $list ]] || { echo "error: no test list at $list" >&2; exit 1; }
+[[ -f $out/results.txt ]] && mv "$out/results.txt" "$out/last_results.txt"
 rm -rf "$out/runs" "$out/merged.dat" "$out/coverage.info" "$out/annotated"
 mkdir -p "$out/builds" "$out/runs"
 
-# Build one testbench, words: jobs, file list, top, parameters and C sources
+# Build one testbench, words: jobs, optimization, file list, top, parameters and C sources
 build_one() {
-  local directory=$1 jobs=$2 filelist=$3 top=$4 start=$SECONDS
-  shift 4
-  local makeflags="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  local directory=$1 jobs=$2 optimization=$3 filelist=$4 top=$5 start=$SECONDS status=0 processor
+  shift 5
+  local makeflags="OPT_FAST=$optimization OPT_SLOW=-O0 OPT_GLOBAL=-O2 -f $HERE/optimize.mk"
+  local groups=()
   mkdir -p "$directory"
+
+  # Compile each file of an optimized build on its own, so the jobs share the compile and
+  # optimize.mk can pick out the huge files
+  [[ $optimization == -O0 ]] || groups=(--output-groups 0)
   command -v ccache >/dev/null && makeflags+=" OBJCACHE=ccache"
-  if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
-      -Wno-style --x-initial unique --x-assign unique --timescale 1ns/1ps \
-      -MAKEFLAGS "$makeflags" dv/coverage/verilator.vlt -f "$filelist" --top-module "$top" "$@" \
-      -j "$jobs" --Mdir "$directory/obj" -o sim >"$directory/build.log" 2>&1; then
-    echo "BUILT $(basename "$directory") ($((SECONDS - start))s)"
+  TIMEFORMAT='%U %S'
+  {
+    time {
+      verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+        -Wno-style --x-initial unique --x-assign unique --timescale 1ns/1ps \
+        -MAKEFLAGS "$makeflags" "${groups[@]}" dv/coverage/verilator.vlt -f "$filelist" \
+        --top-module "$top" "$@" -j "$jobs" --Mdir "$directory/obj" -o sim \
+        >"$directory/build.log" 2>&1
+    }
+  } 2>"$directory/times.txt" || status=$?
+  processor=$(tail -n 1 "$directory/times.txt" | awk '{ printf "%.0f", $1 + $2 }')
+  if [[ $status -eq 0 ]]; then
+    echo "BUILT $(basename "$directory") ($((SECONDS - start))s, ${processor}s processor)"
   else
-    echo "FAIL $(basename "$directory") (build, $((SECONDS - start))s, $directory/build.log)"
+    echo "FAIL $(basename "$directory") (build, $((SECONDS - start))s, ${processor}s processor," \
+      "$directory/build.log)"
   fi
 }
 
 # Run one test, words: known, name, build, seed, plusargs
 run_one() {
-  local known=$1 name=$2 build=$3 seed=$4 start=$SECONDS status="no build" verdict=FAIL
+  local known=$1 name=$2 build=$3 seed=$4 start=$SECONDS status="no build" verdict=FAIL processor=0
   shift 4
   local directory=$OUT/runs/$name
   mkdir -p "$directory"
@@ -47,9 +63,15 @@ run_one() {
     echo "# ${command[*]}" >"$directory/sim.log"
     # Limit processor time, so a loaded machine does not fail a run that would pass, and keep a
     # wall limit for a run that stops making progress
-    (cd "$directory" && ulimit -t "$CPU_LIMIT" &&
-      timeout --kill-after=10 $((8 * CPU_LIMIT)) "${command[@]}") >>"$directory/sim.log" 2>&1 ||
-      status=$?
+    TIMEFORMAT='%U %S'
+    {
+      time {
+        (cd "$directory" && ulimit -t "$CPU_LIMIT" &&
+          exec timeout --kill-after=10 $((8 * CPU_LIMIT)) "${command[@]}") \
+          >>"$directory/sim.log" 2>&1
+      }
+    } 2>"$directory/times.txt" || status=$?
+    processor=$(tail -n 1 "$directory/times.txt" | awk '{ printf "%.0f", $1 + $2 }')
     if [[ $status -eq 0 && -s $directory/coverage.dat ]] &&
       grep -q '^TEST PASSED' "$directory/sim.log" &&
       ! grep -q -E '^%(Error|Fatal)|TEST FAILED|Assertion failed' "$directory/sim.log"; then
@@ -57,10 +79,11 @@ run_one() {
     fi
   fi
   [[ $known == 1 ]] && verdict=KNOWN-$verdict
-  echo "$verdict $name ($((SECONDS - start))s, exit $status, $directory/sim.log)"
+  echo "$verdict $name ($((SECONDS - start))s, ${processor:-0}s processor, exit $status," \
+    "$directory/sim.log)"
 }
 export -f build_one run_one
-export OUT=$out CPU_LIMIT=$cpu_limit
+export OUT=$out CPU_LIMIT=$cpu_limit HERE
 
 # Select tests and group them by build: file list, top, parameters and C sources
 : >"$out/selected.txt"
@@ -88,23 +111,28 @@ done <"$list"
 selected=$(wc -l <"$out/selected.txt")
 [[ $selected -gt 0 ]] || { echo "error: no test selected" >&2; exit 1; }
 
-# Order the runs longest first by the simulator's times, when a test run left them
-if [[ -f $durations ]]; then
-  awk 'NR == FNR { if ($3 ~ /^\([0-9]+s,$/) time[$2] = substr($3, 2) + 0; next }
-       { print (($2 in time) ? time[$2] : 0) "\t" $0 }' "$durations" "$out/selected.txt" |
-    sort -s -t $'\t' -k1,1nr | cut -f2- >"$out/order.txt"
-else
-  cp "$out/selected.txt" "$out/order.txt"
-fi
+# Order the runs longest first, by the processor seconds of the last run in this folder where
+# there is one, and by the committed costs otherwise. A test without a coverage cost is ranked
+# by its cost in the simulator.
+[[ -f $costs ]] || costs=/dev/null
+last=$out/last_results.txt
+[[ -f $last ]] || last=/dev/null
+awk 'FILENAME == ARGV[1] { if ($1 == "test" || $1 == "coverage") time[$2] = $3 + 0; next }
+     FILENAME == ARGV[2] { if ($4 ~ /^[0-9]+s$/) time[$2] = $4 + 0; next }
+     { print (($2 in time) ? time[$2] : 0) "\t" $0 }' "$costs" "$last" "$out/selected.txt" |
+  sort -s -t $'\t' -k1,1nr | cut -f2- >"$out/order.txt"
 builds=$(wc -l <"$out/builds.txt")
 echo "coverage: $selected tests on $builds builds, $jobs jobs, ${cpu_limit} processor seconds a run"
 
-# Build every testbench, the one with most runs first and on every job
+# Build every testbench, the one with most runs first and on every job. Optimize the code of
+# the testbenches with more than ten runs, and compile the others, whose runs are short,
+# without optimization.
 export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$out")/ccache}
 start=$SECONDS
 awk 'NR == FNR { runs[$3]++; next } { print runs[$1] "\t" $0 }' "$out/selected.txt" \
-  "$out/builds.txt" | sort -s -t $'\t' -k1,1nr | cut -f2- |
-  awk -v jobs="$jobs" '{ $1 = $1 " " (NR == 1 ? jobs : 1); print }' |
+  "$out/builds.txt" | sort -s -t $'\t' -k1,1nr |
+  awk -F '\t' -v jobs="$jobs" '{ split($2, words, " "); sub(/^[^ ]+/, "", $2)
+    print words[1] " " (NR == 1 ? jobs : 1) " " ($1 > 10 ? "-O2" : "-O0") $2 }' |
   xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'build_one $1' build | tee "$out/built.txt"
 echo "coverage: builds took $((SECONDS - start))s"
 if [[ -n ${COVERAGE_BUILD_ONLY:-} ]]; then
