@@ -77,6 +77,24 @@ equivalence of each routed netlist and the netlist tests, see
 reset from unknown values on the synthesized netlist) are available. The
 tools behind each target are listed in [tools/README.rst](tools/README.rst).
 
+`make ci` runs three chains at once, each on `JOBS` jobs (the number of cores
+by default), so the cores stay busy while one chain waits on a long build or
+run:
+
+- `make lint`, then `make test`, then `make mutants`
+- `make coverage`
+- `make elab`, then `make formal`
+
+Each line of their output starts with the name of its target in brackets, and
+each target ends with a line that gives its wall and processor seconds. The
+limits on a test, a coverage run, a mutant and a proof are in processor time,
+so a machine with fewer cores or other work makes the run slower but does not
+fail it. The runners start the longest jobs first, by the processor seconds
+listed in `.ci/costs.txt`, and a job that is not listed starts after the
+others. After a change that makes some jobs much longer or shorter, run `make
+test`, `make coverage` and `make formal` and then `make costs` to rewrite that
+list from their results.
+
 ## Measured results
 
 Figures from the tests were measured by `make test` (each row names its test,
