@@ -30,6 +30,7 @@ module chx_tracker_chk
     input logic                         trk_snp_grant_valid_o,
     input logic       [ENTRIES-1:0] entry_valid,
     input trk_kind_e  [ENTRIES-1:0] entry_kind,
+    input logic       [ENTRIES-1:0] entry_free,
     input logic       [      BANKS-1:0] issue_fill_read_valid
 );
 
@@ -43,7 +44,14 @@ module chx_tracker_chk
   logic [ENTRIES-1:0] reserved_d;
   logic [ENTRIES-1:0] evicting_q;
   logic [ENTRIES-1:0] evicting_d;
+  logic [ENTRIES-1:0] joined_q;
+  logic [ENTRIES-1:0] joined_d;
   logic [ENTRIES-1:0] replay_request;
+  logic [ENTRIES-1:0] carrying;
+  logic [ENTRIES-1:0] joined_live;
+  logic [ENTRIES-1:0] held_q;
+  logic [ENTRIES-1:0] held_d;
+  logic [ENTRIES-1:0] request_kind;
   count_t operation_count;
   logic evict_take;
 
@@ -89,15 +97,40 @@ module chx_tracker_chk
     end
   end
 
-  // Entries allocated to evictions, until an offer for new operations takes them again
+  // Entries allocated to evictions, until an offer for new operations takes them again, and
+  // whether an operation joined the eviction since it was allocated
   always_comb begin
     evicting_d = evicting_q;
+    joined_d   = joined_q;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (bank_trk_result_i[bank].join_valid && evicting_q[bank_trk_result_i[bank].join_idx]) begin
+        joined_d[bank_trk_result_i[bank].join_idx] = 1'b1;
+      end
+    end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (bank_trk_result_i[bank].evict_valid) begin
         evicting_d[bank_trk_result_i[bank].evict_idx] = 1'b1;
+        joined_d[bank_trk_result_i[bank].evict_idx]   = 1'b0;
       end
       if (trk_bank_token_valid_o[bank] && bank_trk_token_take_i[bank]) begin
         evicting_d[trk_bank_token_idx_o[bank]] = 1'b0;
+        joined_d[trk_bank_token_idx_o[bank]]   = 1'b0;
+      end
+    end
+  end
+
+  // Keep one bit an entry from its take or join to its release or free, apart from the classes
+  always_comb begin
+    held_d = held_q & ~entry_free;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (bank_trk_result_i[bank].release_valid) begin
+        held_d[bank_trk_result_i[bank].release_idx] = 1'b0;
+      end
+      if (bank_trk_result_i[bank].join_valid && evicting_q[bank_trk_result_i[bank].join_idx]) begin
+        held_d[bank_trk_result_i[bank].join_idx] = 1'b1;
+      end
+      if (trk_bank_token_valid_o[bank] && bank_trk_token_take_i[bank]) begin
+        held_d[trk_bank_token_idx_o[bank]] = 1'b1;
       end
     end
   end
@@ -106,25 +139,29 @@ module chx_tracker_chk
     if (!rst_ni) begin
       reserved_q <= '0;
       evicting_q <= '0;
+      joined_q   <= '0;
+      held_q     <= '0;
     end else begin
       reserved_q <= reserved_d;
       evicting_q <= evicting_d;
+      joined_q   <= joined_d;
+      held_q     <= held_d;
     end
   end
 
-  // Entries held for new accelerator operations: offers, reserved entries and live entries of
-  // the request and waiting kinds. A waiter's replay on an eviction entry turns that entry into
-  // a request outside this limit, and is counted apart.
+  // Count the entries that carry accelerator operations: offers for new operations, reserved
+  // entries and every live entry except an eviction that nothing joined. A request entry keeps
+  // its place while it replays its wait list, and a joined eviction keeps it until it frees.
   always_comb begin
-    operation_count = count_t'($countones(trk_bank_token_valid_o)) + count_t'($countones(reserved_q));
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      replay_request[entry] = entry_valid[entry] && evicting_q[entry] &&
+      carrying[entry] = entry_valid[entry] && (!evicting_q[entry] || joined_q[entry]);
+      joined_live[entry] = entry_valid[entry] && evicting_q[entry] && joined_q[entry];
+      request_kind[entry] = entry_valid[entry] &&
           (entry_kind[entry] inside {TRK_READ, TRK_OWN, TRK_UPGRADE, TRK_WRINV, TRK_WAIT});
-      if (entry_valid[entry] && !evicting_q[entry] &&
-          (entry_kind[entry] inside {TRK_READ, TRK_OWN, TRK_UPGRADE, TRK_WRINV, TRK_WAIT})) begin
-        operation_count = operation_count + 1'b1;
-      end
+      replay_request[entry] = request_kind[entry] && evicting_q[entry];
     end
+    operation_count = count_t'($countones(trk_bank_token_valid_o)) +
+        count_t'($countones(reserved_q)) + count_t'($countones(carrying));
   end
 
   assign evict_take = |(trk_bank_evict_token_valid_o & bank_trk_evict_token_take_i);
@@ -231,8 +268,25 @@ module chx_tracker_chk
   cover property (evict_take && (operation_count == count_t'(OperationLimit)));
   c_eviction_replay_request :
   cover property (|replay_request);
-  c_eviction_replay_request_at_limit :
-  cover property ((|replay_request) && (operation_count == count_t'(OperationLimit)));
+  c_joined_eviction_at_limit :
+  cover property ((|joined_live) && (operation_count == count_t'(OperationLimit)));
+
+  // A joiner gives back its own reserved entry, so a join moves no entry out of the reserve
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_join
+    a_join_releases :
+    assert property (bank_trk_result_i[bank].join_valid |-> bank_trk_result_i[bank].release_valid);
+  end
+
+  // Only a joined eviction sends a request or waits on its own entry
+  a_replay_joined :
+  assert property ((replay_request & ~joined_q) == '0);
+
+  // The classes agree with the bit kept from take or join to free, and every entry of a request
+  // or waiting kind is counted
+  a_held_recount :
+  assert property (held_q == (reserved_q | carrying));
+  a_request_kind_held :
+  assert property ((request_kind & ~held_q) == '0);
 
   // A grant report needs a response in the same cycle
   a_grant_report :
@@ -270,5 +324,6 @@ bind chx_tracker chx_tracker_chk #(
     .trk_snp_grant_valid_o       (trk_snp_grant_valid_o),
     .entry_valid                 (entry_valid),
     .entry_kind                  (entry_kind),
+    .entry_free                  (entry_free),
     .issue_fill_read_valid       (issue_fill_read_valid)
 );
