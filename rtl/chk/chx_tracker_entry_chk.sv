@@ -44,7 +44,9 @@ module chx_tracker_entry_chk
     input list_pos_t       snoop_tail_position,
     input list_pos_t       snoop_head_position,
     input list_pos_t       snoop_position_o,
-    input logic            issue_view_current
+    input logic            issue_view_current,
+    input logic            granted_o,
+    input logic            data_wait_o
 );
 
   localparam int unsigned ListLimit = RDB_ENTRIES + WDB_ENTRIES;
@@ -173,6 +175,33 @@ module chx_tracker_entry_chk
   c_free_after_snoop :
   cover property (snoop_in_flight && free_o);
 
+
+  // An entry that waits for no one outside the tracker has an operation ready or in flight, or
+  // frees, except for one cycle after an operation completes. Cycles in which a lookup holds the
+  // entry or a join or snoop result names it are not counted.
+  logic owed;
+  logic idle;
+  logic idle_q;
+  logic stall;
+
+  assign owed = valid_o && ((kind_o == TRK_REPLAY) ||
+      ((kind_o inside {TRK_READ, TRK_OWN, TRK_UPGRADE}) && granted_o && !data_wait_o));
+  assign idle = owed && !op_in_flight && !op_ready_o && !free_o;
+  assign stall = hold_i || join_i || snoop_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= idle && (idle_q || !stall);
+    end
+  end
+
+  a_idle_once :
+  assert property (!(idle_q && idle && !stall));
+  c_idle :
+  cover property (idle && !stall);
+
 endmodule
 
 bind chx_tracker_entry chx_tracker_entry_chk u_chx_tracker_entry_chk (
@@ -217,5 +246,7 @@ bind chx_tracker_entry chx_tracker_entry_chk u_chx_tracker_entry_chk (
     .snoop_tail_position(entry_q.snoop_tail_position),
     .snoop_head_position(entry_q.snoop_head.action.position),
     .snoop_position_o (snoop_position_o),
+    .granted_o        (granted_o),
+    .data_wait_o      (data_wait_o),
     .issue_view_current(issue_q == issue_view(entry_q))
 );

@@ -5,7 +5,9 @@ module chx_tracker_inv_chk
 #(
     parameter int unsigned ENTRIES = TRK_ENTRIES,
     parameter int unsigned BOUND = ENTRIES + 7,
-    localparam int unsigned WaitWidth = $clog2(BOUND + 2)
+    parameter int unsigned PROGRESS_BOUND = ENTRIES + 7,
+    localparam int unsigned WaitWidth = $clog2(BOUND + 2),
+    localparam int unsigned ProgressWidth = $clog2(PROGRESS_BOUND + 2)
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -19,6 +21,7 @@ module chx_tracker_inv_chk
     input logic         [  ENTRIES-1:0] entry_data_wait,
     input logic         [  ENTRIES-1:0] entry_settle,
     input logic         [  ENTRIES-1:0] entry_hold,
+    input logic         [  ENTRIES-1:0] entry_free,
     input logic         [    BANKS-1:0] bank_trk_lookup_valid_i,
     input line_addr_t   [    BANKS-1:0] bank_trk_lookup_line_i,
     input trk_match_t   [    BANKS-1:0] trk_bank_match_o,
@@ -60,6 +63,11 @@ module chx_tracker_inv_chk
   logic       [ENTRIES-1:0] answered;
   logic       [ENTRIES-1:0][WaitWidth-1:0] wait_q;
   logic       [WaitWidth-1:0] longest_wait;
+  logic       [ENTRIES-1:0] owed;
+  logic       [ENTRIES-1:0] advanced;
+  logic       [ENTRIES-1:0] named;
+  logic       [ENTRIES-1:0][ProgressWidth-1:0] progress_q;
+  logic       [ProgressWidth-1:0] longest_progress;
 
   // Entries holding a host request, and evictions
   always_comb begin
@@ -153,6 +161,56 @@ module chx_tracker_inv_chk
     end
   end
 
+  // Count the tracker cycles of each entry that waits for no one outside the tracker, from its
+  // last done, replay result or start. Evictions and uncached writes wait outside until their
+  // data has left, and a waiting entry until its wake. Cycles in which a lookup holds the entry
+  // or a join or snoop result names it are stalls, as are the bank's.
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      owed[entry] = entry_valid[entry] && ((entry_kind[entry] == TRK_REPLAY) ||
+          ((entry_kind[entry] inside {TRK_READ, TRK_OWN, TRK_UPGRADE}) && entry_granted[entry] &&
+           !entry_data_wait[entry]));
+      advanced[entry] = entry_settle[entry] || entry_free[entry];
+      named[entry] = 1'b0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (bank_trk_result_i[bank].done_valid &&
+            (bank_trk_result_i[bank].done_idx == trk_idx_t'(entry))) begin
+          advanced[entry] = 1'b1;
+        end
+        if ((bank_trk_result_i[bank].join_valid &&
+             (bank_trk_result_i[bank].join_idx == trk_idx_t'(entry))) ||
+            (bank_trk_result_i[bank].snoop_valid &&
+             (bank_trk_result_i[bank].snoop_trk_idx == trk_idx_t'(entry)))) begin
+          named[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progress_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (!owed[entry] || advanced[entry]) begin
+          progress_q[entry] <= '0;
+        end else if (!stalled[line_bank(entry_line[entry])] && !lost_any && !entry_hold[entry] &&
+                     !named[entry] && (progress_q[entry] <= ProgressWidth'(PROGRESS_BOUND))) begin
+          progress_q[entry] <= progress_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    longest_progress = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (progress_q[entry] > longest_progress) begin
+        longest_progress = progress_q[entry];
+      end
+    end
+  end
+
   always_comb begin
     longest_wait = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -193,7 +251,13 @@ module chx_tracker_inv_chk
     // An entry whose answers are in completes within the bound
     a_completion_bound :
     assert property (wait_q[entry] < WaitWidth'(BOUND));
+
+    // An entry that waits for no one outside the tracker advances within the bound
+    a_progress_bound :
+    assert property (progress_q[entry] < ProgressWidth'(PROGRESS_BOUND));
   end
+  c_progress_wait :
+  cover property (longest_progress >= ProgressWidth'(6));
   c_request_beside_evict :
   cover property (new_request != '0 && (evict_entry & ~new_evict) != '0);
   c_two_requests_at_once :
@@ -272,6 +336,7 @@ bind chx_tracker chx_tracker_inv_chk #(
     .entry_data_wait        (entry_data_wait),
     .entry_settle           (entry_settle),
     .entry_hold             (entry_hold),
+    .entry_free             (entry_free),
     .bank_trk_lookup_valid_i(bank_trk_lookup_valid_i),
     .bank_trk_lookup_line_i (bank_trk_lookup_line_i),
     .trk_bank_match_o       (trk_bank_match_o),
