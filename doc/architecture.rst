@@ -406,11 +406,40 @@ than ``TRK_EVICT_RESERVE`` entries are free or offered for evictions, after
 the offers for new operations filled in that cycle. It offers each bank an
 eviction entry while any entry is free, so evictions can use every free
 entry. Offers are distinct entries and are refilled in the cycle after
-they are taken. Note that a replay that misses sends its request on its own
-entry, even when that entry was an eviction, so the limit of 120 does not
-cover replays. An entry that frees at the done of its last operation can be
-offered for the next cycle. A request that a result creates is sent straight
-from the result when no entry waits to send one.
+they are taken, the eviction offers first and bank 0's ahead of bank 1's. An
+entry that frees at the done of its last operation can be offered for the
+next cycle. A request that a result creates is sent straight from the result
+when no entry waits to send one.
+
+An entry carries accelerator operations while it is offered to a bank for a
+new operation, reserved by a new operation from the bank's take to the
+result that names it, or live as a request, upgrade, uncached write, waiting
+or replaying entry. An eviction entry carries them from the first join until
+it is freed, through its replays and any request that a replay sends on the
+entry. At most ``TRK_ENTRIES - TRK_EVICT_RESERVE`` (120) entries carry
+accelerator operations at any time, so at least 8 are free, offered for
+evictions, or held by evictions that nothing joined.
+
+The count grows only when an offer for new operations is filled, and the
+offer rule keeps it within 120. An operation that joins an eviction releases
+its own reserved entry in the same result, so the eviction takes over its
+place among the 120 and the reserve loses nothing. Only a new operation can
+join another entry, because a replay or a waiting entry's retry looks up its
+own line, and a line has one entry.
+
+Evictions therefore always progress. An eviction that nothing joined needs
+only the host's answer and, for a write-back, a D2H data credit, so it
+completes and frees its entry. Each bank has one eviction offer, so at most
+one of the 8 entries can sit in the other bank's offer, and the freed
+entries refill the empty offers. A miss that waits for an eviction entry
+takes the offer when it retries. A joined eviction also completes its host
+transaction on the host's answer alone. Its replays then need ways, victim
+buffer entries and eviction entries like any other operation.
+
+Note that the refill order is fixed. While bank 0 takes its eviction offer
+in every cycle that it is filled and entries free one at a time, bank 1's
+eviction offer stays empty, and its misses that wait for an eviction entry
+wait as long as bank 0 keeps evicting.
 
 The CAM compares each bank's s2 line against every live entry and returns
 the result in s3. The compare also covers the entries that the bank's result

@@ -83,13 +83,24 @@ the requirements ask for but that has not been done is listed as well.
        resolve decision from a model, so the real bank is checked only in
        simulation (``a_one_entry_a_line`` and ``a_match_exact`` in
        ``chx_tracker_inv_chk``). The completion bound (entries + 7 tracker
-       cycles) is proved only for read, own and upgrade entries that have a
-       read primary and no joins, deferred snoops or lost shared copies, at 2
-       entries in ``make formal`` (4 entries passed once in 450 s). Evictions
-       and WrInvs have no proved completion bound. The issue bound did not
-       close at 8 entries within 6 minutes. When an ``abc pdr`` run of the
-       issue or progress proof fails, the prover's trace conversion crashes
-       and gives no trace, so a failure must be rerun in bounded mode to see
+       cycles) is proved for read, own and upgrade entries without joins,
+       deferred snoops or lost shared copies, at 2 entries (4 entries passed
+       once in 450 s). The progress of every entry that waits for no one
+       outside the tracker (replays of joined operations, evictions and
+       uncached writes after their data has left, replays that miss or
+       wait) is proved for one entry with up to 2 waiting operations and no
+       deferred snoops. With 1 waiting operation and up to 2 deferred
+       snoops it is proved only to a depth of 24 cycles, because ``abc
+       pdr`` did not close it in 600 s and k-induction did not close at
+       depth 8. The bound of entries + 6 tracker cycles is joined from this
+       proof and the issue proof by argument and checked at full size in
+       simulation (``a_progress_bound``). Lost shared copies are left out. The
+       operation limit with joined evictions counted is proved on the entry
+       offers with a model of the entries and two banks at 4 entries and a
+       reserve of 2. At 8 entries the proof did not close in 600 s. The
+       issue bound did not close at 8 entries within 6 minutes. When an
+       ``abc pdr`` run fails, the prover's trace conversion crashes and
+       gives no trace, so a failure must be rerun in bounded mode to see
        one.
    * - Proof sizes and assumptions
      - The snoop engine proofs close at two entries. At three, 10 of 18
@@ -117,8 +128,8 @@ the requirements ask for but that has not been done is listed as well.
        ``dv/coverage/cover_points``. Seven are rare timings that directed
        tests aim at without reaching them, one needs a snoop beyond the
        host's 32 credits, one is a write split that loses a cycle only for a
-       write data slot offered right after an AW, and one is a replay on an
-       eviction entry while accelerator operations hold all 120 entries.
+       write data slot offered right after an AW, and one is a joined
+       eviction while accelerator operations hold all 120 entries.
    * - CI time
      - ``make ci`` took 2,759 s (46 minutes) on 8 cores in the last clean
        run, against the aim of half an hour. The tests run twice, in the
@@ -130,21 +141,28 @@ the requirements ask for but that has not been done is listed as well.
        ordering proof of ``make formal`` failed on it. The proved version of
        ``chx_axi_bresp`` is kept, and its order list pop to the B register
        still misses by 30 ps before repair.
-   * - Replays on eviction entries bypass the eviction reserve
-     - An access that joined an eviction replays when the eviction
-       completes and, on a miss, sends its request on the eviction's own
-       entry, outside the 120-entry limit for new operations. Each such
-       replay holds one of the 8 reserved entries until its request
-       completes. If every eviction in flight did this while every other
-       entry waited for an eviction entry, and the one free entry sat in the
-       other bank's eviction offer, nothing would complete. No test has
-       reached this state (``mut_tracker_evict_waiters`` reached 96 waiting
-       entries, ``sys_evict_thrash`` and ``sys_evict_thrash_clean_nodata``
-       complete), and it is not proved impossible, so a hang is possible. The
-       intended fix is that the first access to join an eviction entry keeps
-       its own reserved request entry and takes over the line and the wait
-       list when the eviction completes, so the eviction entry returns to
-       the pool. That is a rule change that needs its own review.
+   * - Eviction reserve progress argued, not proved as a whole
+     - A joined eviction counts among the 120 entries that carry
+       accelerator operations, because the joiner releases its own reserved
+       entry in the same result. The limit holds with this count
+       (``a_operation_limit`` in every test, and the limit proof at 4
+       entries and a reserve of 2), so replays on eviction entries cannot
+       use up the reserve. That the whole tracker never reaches a state in
+       which entries wait and none can complete is argued from the limit,
+       the entry progress proof and the refill of eviction offers. It is
+       not proved as one property, and the bank Murphi model, which has one
+       bank and a fixed eviction entry, does not model the reserve rule
+       across two banks. The banks' share slots and the write data buffer
+       port are outside these proofs, although replays and fills need them
+       to progress.
+   * - Eviction offers refilled in a fixed order
+     - When both eviction offers are empty, bank 0's is refilled first. If
+       bank 0 takes its eviction offer in every cycle that it is filled
+       while entries free one at a time, bank 1 gets none, and its misses
+       that wait for an eviction entry wait as long as bank 0 keeps
+       evicting. The limit proof's cover reaches two bank-0 takes in a row
+       with bank 1's offer empty. No test has measured the wait, and no
+       bound for it is specified.
    * - Snoop list reload after a folded snoop
      - That a folded snoop can never be the successor of a list head rests on
        the RTL's construction and on simulation, not on a proof. The tracker

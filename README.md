@@ -111,8 +111,10 @@ under Verilator and measured 99.3% of RTL lines (2,678 of 2,696) and 99.2% of
 branches (3,185 of 3,212), 336 of 346 checker cover points and 126 of 159
 functional bins, each item not hit listed with its reason in `dv/coverage/`.
 `make formal`
-proves 40 tasks at the reduced sizes given in
-[formal/README.rst](formal/README.rst), and the known issues say which
+proved 40 tasks in its last full run, and the five tracker limit and
+replay tasks added since pass when run on their own (one of them bounded),
+at the reduced sizes given in
+[formal/README.rst](formal/README.rst). The known issues say which
 properties are proved only in parts or checked only in simulation. `make
 mutants` kills 28 of the 30 planted faults of `dv/mutants/mutants.rst` and two
 are waived with their reasons. `make model` passed its 16 runs when the models
@@ -120,8 +122,9 @@ last changed: the message and bank models hold, and each relaxed message-model v
 bank model with a bypass, the CAM fold or the free hold switched off finds its
 violation (`doc/protocol_model.rst`).
 
-Release 1.0 is not claimed. A hang is possible when replays on eviction
-entries use up the eviction reserve, the tracker misses setup at WC in its
-layout, the accelerator port does not route, and the netlist before repair
-still misses the clock. The open items are in
+Release 1.0 is not claimed. The progress of the eviction reserve is argued
+but not proved as a whole, bank 1 can wait for an eviction entry while bank
+0 keeps evicting, the tracker misses setup at WC in its layout, the
+accelerator port does not route, and the netlist before repair still misses
+the clock. The open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
