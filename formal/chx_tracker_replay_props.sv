@@ -335,10 +335,11 @@ module chx_tracker_replay_props
       end
       if (snoop_i) begin
         assume (entry_valid && !entry_snoop_more && !reload_q[0] && !reload_q[1]);
-        // After the fill a snoop is deferred only ahead of writes on an owned line, so it
-        // answers from M and owes data
+        // After the fill a snoop with no other snoop pending is deferred only ahead of writes on
+        // an owned line, so it answers from M and owes data
         assume (((entry_kind inside {TRK_READ, TRK_OWN, TRK_UPGRADE}) && entry_granted) ||
-                ((entry_kind == TRK_REPLAY) && entry_completion_done && snoop_data_i));
+                ((entry_kind == TRK_REPLAY) && entry_completion_done &&
+                 (snoop_data_i || entry_snoop_listed || u_entry.entry_q.snoop_in_flight)));
       end
       if (request_sent_i) begin
         assume (entry_request_pending);

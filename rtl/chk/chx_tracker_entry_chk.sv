@@ -199,6 +199,13 @@ module chx_tracker_entry_chk
 
   a_idle_once :
   assert property (!(idle_q && idle && !stall));
+
+  // A snoop deferred after the fill with no other snoop pending answers from M and owes data.
+  // One without data would take the list head's position, which a list replay picked in the
+  // same cycle pops past it.
+  a_late_snoop_data :
+  assert property (snoop_i && valid_o && (kind_o == TRK_REPLAY) |->
+                   snoop_data_i || (snoop_count != '0) || snoop_in_flight);
   c_idle :
   cover property (idle && !stall);
 
