@@ -495,9 +495,7 @@ they are taken. When one entry can be offered for new operations and both
 banks' offers are empty, the bank whose turn it is gets it, and the turn
 passes to the other bank whenever its offer stays empty beside a refill, so
 a bank that takes its offer every cycle cannot keep the other bank from
-being offered an entry. Note that a replay that misses sends its request on its own
-entry, even when that entry was an eviction, so the limit of 120 does not
-cover replays. An entry that frees at the done of its last operation can be
+being offered an entry. The two eviction offers take turns the same way. An entry that frees at the done of its last operation can be
 offered for the next cycle. For this, each entry reports from its registers
 whether a done would free it, and the offer logic selects that report with the
 bank's done index. The done index is also compared with the other entry
@@ -505,6 +503,31 @@ indexes of both results, because an entry that another result names in the
 same cycle does not free. A result therefore passes only a few gates before
 the offer refill. A request that a result creates is sent straight from the
 result when no entry waits to send one.
+
+An entry carries accelerator operations while it is offered to a bank for a
+new operation, reserved by a new operation from the bank's take to the
+result that names it, or live as a request, upgrade, uncached write, waiting
+or replaying entry. An eviction entry carries them from the first join until
+it is freed, through its replays and any request that a replay sends on the
+entry. At most ``TRK_ENTRIES - TRK_EVICT_RESERVE`` (120) entries carry
+accelerator operations at any time, so at least 8 are free, offered for
+evictions, or held by evictions that nothing joined.
+
+The count grows only when an offer for new operations is filled, and the
+offer rule keeps it within 120. An operation that joins an eviction releases
+its own reserved entry in the same result, so the eviction takes over its
+place among the 120 and the reserve loses nothing. Only a new operation can
+join another entry, because a replay or a waiting entry's retry looks up its
+own line, and a line has one entry.
+
+Evictions therefore always progress. An eviction that nothing joined needs
+only the host's answer and, for a write-back, a D2H data credit, so it
+completes and frees its entry. Each bank has one eviction offer, so at most
+one of the 8 entries can sit in the other bank's offer, and the freed
+entries refill the empty offers. A miss that waits for an eviction entry
+takes the offer when it retries. A joined eviction also completes its host
+transaction on the host's answer alone. Its replays then need ways, victim
+buffer entries and eviction entries like any other operation.
 
 The CAM compares each bank's s2 line against every live entry and returns
 the result in s3. The compare also covers the entries that the bank's result
