@@ -53,9 +53,9 @@ module chx_tracker_tokens
   free_count_t free_count_d;
   logic [2:0] filled_q;
   logic [2:0] filled_d;
-  logic [BANKS-1:0] reserved_fill;
-  logic refill_turn_q;
-  logic refill_turn_d;
+  logic [Offers-1:0] offer_fill;
+  logic [1:0] refill_turn_q;
+  logic [1:0] refill_turn_d;
   free_count_t free_estimate;
   logic freed_q;
 
@@ -186,15 +186,16 @@ module chx_tracker_tokens
     remaining = candidate_valid;
     used = 0;
     filled_d = '0;
-    reserved_fill = '0;
+    offer_fill = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       filled_d = filled_d + 3'(offer_take[BANKS+bank]);
     end
     for (int unsigned step = 0; step < Offers; step++) begin
-      // Eviction offers are slots BANKS and up, refilled before the reserved ones, and the
-      // reserved ones start at the bank whose turn it is, so one bank cannot take every entry
-      automatic int unsigned offer = (step < BANKS) ? step + BANKS :
-          (step - BANKS + int'(refill_turn_q)) % BANKS;
+      // Eviction offers are slots BANKS and up, refilled before the reserved ones, and each
+      // kind starts at the bank whose turn it is, so one bank cannot take every entry
+      automatic int unsigned offer = (step < BANKS) ?
+          BANKS + (step + int'(refill_turn_q[1])) % BANKS :
+          (step - BANKS + int'(refill_turn_q[0])) % BANKS;
       automatic
       logic
       reserve_ok = (offer >= BANKS) || (free_estimate > free_count_t'(EVICT_RESERVE + used));
@@ -204,11 +205,11 @@ module chx_tracker_tokens
             offer_valid_d[offer] = 1'b1;
             offer_idx_d[offer]   = candidate_idx[candidate];
             remaining[candidate] = 1'b0;
+            offer_fill[offer] = 1'b1;
             // An eviction offer moves an entry within the reserve, so only the others count
             if (offer < BANKS) begin
               used++;
               filled_d = filled_d + 1'b1;
-              reserved_fill[offer] = 1'b1;
             end
           end
         end
@@ -216,9 +217,14 @@ module chx_tracker_tokens
     end
   end
 
-  // Hand the turn on while the other bank's offer stays empty
-  assign refill_turn_d = refill_turn_q ^ (reserved_fill[refill_turn_q] &&
-      !offer_valid_d[{1'b0, !refill_turn_q}]);
+  // Hand each turn on while the other bank's offer of that kind stays empty
+  always_comb begin
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      refill_turn_d[kind] = refill_turn_q[kind] ^
+          (offer_fill[kind*BANKS+int'(refill_turn_q[kind])] &&
+           !offer_valid_d[kind*BANKS+int'(!refill_turn_q[kind])]);
+    end
+  end
 
   // Count the free entries and the eviction offers for the reserve rule
   always_comb begin
@@ -242,7 +248,7 @@ module chx_tracker_tokens
       free_count_q <= '0;
       filled_q <= '0;
       freed_q <= 1'b0;
-      refill_turn_q <= 1'b0;
+      refill_turn_q <= '0;
     end else begin
       refill_turn_q <= refill_turn_d;
       freed_q <= |entry_free_i;

@@ -23,11 +23,14 @@ module chx_tracker_tokens_chk
   logic [CountWidth-1:0] free_count;
   logic [CountWidth-1:0] reserve_count;
   logic [BANKS-1:0] reserved_filled;
+  logic [BANKS-1:0] evict_filled;
 
   assign free_count = CountWidth'($countones(free_vector));
   assign reserved_filled = offer_valid_d[BANKS-1:0] &
       ~(offer_valid_q[BANKS-1:0] & ~offer_take[BANKS-1:0]);
   assign reserved_refill = |reserved_filled;
+  assign evict_filled = offer_valid_d[2*BANKS-1:BANKS] &
+      ~(offer_valid_q[2*BANKS-1:BANKS] & ~offer_take[2*BANKS-1:BANKS]);
 
   // Free entries and eviction offers that the reserved offers leave
   assign reserve_count = free_count + CountWidth'($countones(offer_valid_q[2*BANKS-1:BANKS])) -
@@ -60,7 +63,7 @@ module chx_tracker_tokens_chk
   c_evict_only :
   cover property ((&offer_valid_q[2*BANKS-1:BANKS]) && !(|offer_valid_q[BANKS-1:0]));
 
-  // An offer left empty beside a refilled one is refilled first next time
+  // An offer left empty beside a refilled one of its kind is refilled first next time
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_turn
     a_offer_turn :
     assert property (reserved_filled[bank] && !offer_valid_d[BANKS-1-bank] |=>
@@ -68,6 +71,11 @@ module chx_tracker_tokens_chk
     c_offer_turn :
     cover property (reserved_filled[bank] && !offer_valid_d[BANKS-1-bank] ##1
                     reserved_refill);
+    a_evict_offer_turn :
+    assert property (evict_filled[bank] && !offer_valid_d[2*BANKS-1-bank] |=>
+                     ((|evict_filled) |-> evict_filled[BANKS-1-bank]));
+    c_evict_offer_turn :
+    cover property (evict_filled[bank] && !offer_valid_d[2*BANKS-1-bank] ##1 (|evict_filled));
   end
 
   // Reserved entries are never live
