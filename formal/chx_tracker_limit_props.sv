@@ -77,7 +77,9 @@ module chx_tracker_limit_props
       .entry_settle_i              (settle),
       .entry_release_i             (release_hit),
       .entry_free_i                (free_at_done),
+      .entry_free_on_done_i        (free_at_done),
       .done_valid_i                (done_i),
+      .done_alone_i                ({BANKS{1'b1}}),
       .done_idx_i                  (done_idx),
       .trk_bank_token_valid_o      (token_valid),
       .trk_bank_token_idx_o        (token_idx),
@@ -232,7 +234,7 @@ module chx_tracker_limit_props
   end
 
   // An empty eviction offer is refilled in the next cycle while two entries are free, or one
-  // is and the eviction offers ahead of it are full. Bank 0's offer is refilled first.
+  // is and the other eviction offer is full or it is this bank's turn.
   logic [BANKS-1:0] refill_due_q;
   logic [BANKS-1:0] refill_due;
   logic [BANKS-1:0] evict_offer_kept;
@@ -245,23 +247,26 @@ module chx_tracker_limit_props
     end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       refill_due[bank] = !evict_offer_kept[bank] &&
-          ((free_now >= 2) || ((free_now == 1) && ((bank == 0) || evict_offer_kept[0])));
+          ((free_now >= 2) || ((free_now == 1) &&
+          ((bank == int'(dut.refill_turn_q[1])) || evict_offer_kept[BANKS-1-bank])));
     end
   end
 
-  // Count the eviction offers that go to bank 0 while bank 1 has none, to show the order
-  logic [1:0] bank0_first_q;
+  // Note each eviction offer left empty beside a refill of the other bank's
+  logic [BANKS-1:0] evict_filled;
+  logic [BANKS-1:0] evict_owed_q;
+
+  assign evict_filled = dut.offer_valid_d[2*BANKS-1:BANKS] &
+      ~(dut.offer_valid_q[2*BANKS-1:BANKS] & ~dut.offer_take[2*BANKS-1:BANKS]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refill_due_q <= '0;
-      bank0_first_q <= '0;
+      evict_owed_q <= '0;
     end else begin
       refill_due_q <= refill_due;
-      if (evict_token_valid[1]) begin
-        bank0_first_q <= '0;
-      end else if (evict_take_i[0] && evict_token_valid[0] && (bank0_first_q != '1)) begin
-        bank0_first_q <= bank0_first_q + 1'b1;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        evict_owed_q[bank] <= evict_filled[BANKS-1-bank] && !dut.offer_valid_d[BANKS+bank];
       end
     end
   end
@@ -271,6 +276,9 @@ module chx_tracker_limit_props
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (refill_due_q[bank]) begin
           assert (evict_token_valid[bank]);
+        end
+        if (evict_owed_q[bank] && (evict_filled != '0)) begin
+          assert (evict_filled[bank]);
         end
       end
     end
@@ -282,7 +290,7 @@ module chx_tracker_limit_props
       cover ((operation_count == count_t'(OperationLimit)) &&
              ((valid_q & evicting_q & joined_q) != '0));
       cover ((operation_count == count_t'(OperationLimit)) && ((evict_take_i & evict_token_valid) != '0));
-      cover ((bank0_first_q == 2'd2) && !evict_token_valid[1] && valid_q[0] && valid_q[1]);
+      cover ((evict_owed_q[1] && evict_filled[1]) || (evict_owed_q[0] && evict_filled[0]));
     end
   end
 
