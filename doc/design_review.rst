@@ -367,13 +367,17 @@ proposal was dropped.
        for eviction entries, and the one free entry sits in the eviction offer
        of the other bank, no entry can make progress.
      - high
-     - None yet. The state was not reached by any test, and the fix (the
-       first operation to join an eviction entry keeps its own request entry
-       and takes over the line when the eviction completes) is a rule change
-       listed in the known issues.
-     - ``mut_tracker_evict_waiters``, ``sys_evict_thrash``,
-       ``sys_evict_thrash_clean_nodata`` (pass, no hang reached); see the
-       known issues
+     - No rule change was needed. An operation that joins an eviction
+       releases its own reserved entry in the same result, so a joined
+       eviction takes over that operation's place among the 120 entries that
+       carry accelerator operations, and at least 8 entries stay free,
+       offered for evictions or held by evictions that nothing joined. The
+       architecture now states the rule as that count, and the checker
+       counts joined evictions (see the later review of joined evictions).
+     - ``a_operation_limit`` in every top-level test; ``chx_tracker_limit``
+       proof (4 entries, reserve of 2); ``sys_reserve_joined_evictions``,
+       ``sys_reserve_joined_evictions_bank1`` (pass, every joined
+       eviction's replay misses and every access completes)
    * - R30
      - The reserve rule was checked only with the tokens unit's own arithmetic,
        so a wrong count could not be caught.
@@ -517,7 +521,11 @@ proposal as the rows say.
      - medium
      - The banks' request offers are refilled in turn: a bank whose offer
        stays empty beside a refill of the other bank's gets the next one
-       first (``a_offer_turn`` in ``chx_tracker_tokens_chk``).
+       first (``a_offer_turn`` in ``chx_tracker_tokens_chk``). The tracker
+       proof work later found the same fixed order in the eviction offers,
+       which could keep bank 1's misses waiting for an eviction entry while
+       bank 0 kept evicting, and those offers now take turns the same way
+       (``a_evict_offer_turn``).
      - ``a_offer_turn`` in every top-level test; ``share_offer_refill`` (pass; the 120-entry limit is not visible at the ports)
    * - R43
      - L covers the host's answer time but not the wait for D2H credits, so a
@@ -542,3 +550,15 @@ proposal as the rows say.
        waiting and replaying entries, offers, reserved entries and joined
        evictions.
      - ``a_operation_limit`` in every top-level test
+   * - R46
+     - A proof of the reserve with one bank passes under rules that fail with
+       two, because a reserve entry can sit in the idle bank's eviction
+       offer, and a proof that only looks for a state with no progress
+       misses starvation at the share slots or the write data buffer port.
+     - low
+     - The limit proof has two banks with one eviction offer each. The share
+       slots and the port are outside the tracker proofs, which the formal
+       guide and the known issues state, and the share slot tests drive
+       their patterns.
+     - ``chx_tracker_limit`` proof (4 entries, reserve of 2, pass);
+       ``share_port_parity``, ``share_offer_refill`` (pass)
