@@ -75,6 +75,8 @@ module chx_tag_pipe_state_props
   logic                       tag_push_valid;
   bank_set_t                  tag_push_set;
   logic       [WordWidth-1:0] tag_push_word;
+  tag_t                       tag_push_tag;
+  logic       [     WAYS-1:0] tag_push_way;
 
   chx_tag_pipe_state #(
       .SET_COUNT(SET_COUNT)
@@ -135,6 +137,8 @@ module chx_tag_pipe_state_props
       .tag_push_valid_o    (tag_push_valid),
       .tag_push_set_o      (tag_push_set),
       .tag_push_word_o     (tag_push_word),
+      .tag_push_tag_o      (tag_push_tag),
+      .tag_push_way_o      (tag_push_way),
       .dat_cmd_o           (),
       .rdb_valid_o         (),
       .rdb_from_fill_o     (),
@@ -188,7 +192,8 @@ module chx_tag_pipe_state_props
       end
     end else if (tag_push_valid) begin
       for (int unsigned way = 0; way < WAYS; way++) begin
-        tag_q[tag_push_set][way] <= tag_push_word[way*TAG_W+:TAG_W];
+        tag_q[tag_push_set][way] <= tag_push_way[way] ? short_tag_t'(tag_push_tag) :
+            short_tag_t'(tag_push_word[way*TAG_W+:TAG_W]);
       end
     end
   end
@@ -280,6 +285,8 @@ module chx_tag_pipe_state_props
         for (int unsigned way = 0; way < WAYS; way++) begin
           assert (tag_push_word[way*TAG_W+TAG_BITS+:TAG_W-TAG_BITS] == '0);
         end
+        assert ((tag_push_way != '0) && ((tag_push_way & (tag_push_way - 1'b1)) == '0));
+        assert ((tag_push_tag >> TAG_BITS) == '0);
       end
 
       // E or M only from a grant of E or M, and M from E only by a write
