@@ -93,8 +93,8 @@ the requirements ask for but that has not been done is listed as well.
        28.8 um is the next step for the spacing.
    * - Whole design not laid out
      - The layout runs unit by unit (``syn/README.rst``). The tracker alone
-       took 61 minutes and 6.4 GB, so the whole design (about 556,000 cells)
-       was not attempted. No DRC or LVS beyond the router's own checks has
+       took 37 minutes and 5.6 GB in its latest run, and the whole design
+       (about 524,000 cells) has not been attempted. No DRC or LVS beyond the router's own checks has
        been run on the GDS, and the netlist tests run on the synthesized
        netlist, not on the routed unit netlists.
    * - Tracker proofs
@@ -187,16 +187,20 @@ the requirements ask for but that has not been done is listed as well.
        on one entry.
    * - Accelerator accesses under a one-bank snoop storm
      - Slot 19 of the share period now serves new operations first in every
-       other period, and :doc:`interface` gives a completion bound. The bound
-       is loose (about 42,000 cycles for a lone one-line access with a
-       201-cycle host), because it lets every other tracker entry of the bank
-       have an operation ahead of the access's own, and nothing checks it yet.
-       With seed 575982 instead of its listed seed,
-       ``sys_snoop_latency_one_bank`` now keeps its longest read open 4,298
-       cycles (5,518 before). Giving slot 19 to new operations in every
-       period, as first proposed, left reads open over 5,000 cycles and
-       snoop data over 2,000 cycles late with the listed seed, because it
-       halved the share of the fills.
+       other period, the banks' offers are refilled in turn, and
+       :doc:`interface` gives a completion bound, which the testbench checks
+       on every access of every top-level test (``chx_tb_bound``). The
+       bound is loose (about 42,000 cycles for a lone one-line access with a
+       201-cycle host), because it lets every other tracker entry of the
+       bank have an operation ahead of the access's own, so it catches a
+       hang but not a slow access. The slowest access measured,
+       5,034 cycles in ``sys_snoop_latency_one_bank_575982``, reached 0.023
+       of its bound. That test is listed as known, because 5,034 cycles is
+       at the test's own 5,000-cycle watchdog, which it passes only because
+       the watchdog is checked every 256 cycles. Giving slot 19 to new
+       operations in every period, as first proposed, left reads open over
+       5,000 cycles and snoop data over 2,000 cycles late with the listed
+       seed, because it halved the share of the fills.
    * - Gaps in the access completion bound
      - A miss that waits for a way, a victim buffer entry or an eviction entry
        can lose the freed resource to a younger miss again and again, because
@@ -204,6 +208,7 @@ the requirements ask for but that has not been done is listed as well.
        evictions without data can hold every entry. A replay that may merge
        is granted only in slot 18, so an uncached write pull that takes the
        write data buffer port in that slot in every period holds it back.
-       No directed test covers the review's patterns for the share slots
-       (merges closing the head snoop's row in slot 19, merges in held
-       cycles on alternating rows, fills refused the port in slot 18).
+       Each of these can keep an access waiting without a bound, so release
+       1.0 is not claimed. The bound also has no term for RREADY or BREADY
+       held low, and the checker counts such accesses apart without
+       checking them.
