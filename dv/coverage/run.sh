@@ -34,7 +34,9 @@ build_one() {
   TIMEFORMAT='%U %S'
   {
     time {
-      verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+      # Drop the make job server of an enclosing make, which would hold the compile to one job
+      env -u MAKEFLAGS -u MFLAGS \
+        verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
         -Wno-style --x-initial unique --x-assign unique --timescale 1ns/1ps \
         -MAKEFLAGS "$makeflags" "${groups[@]}" dv/coverage/verilator.vlt -f "$filelist" \
         --top-module "$top" "$@" -j "$jobs" --Mdir "$directory/obj" -o sim \
