@@ -144,16 +144,22 @@ the requirements ask for but that has not been done is listed as well.
    * - Checker cover points not hit
      - Ten checker cover points are not hit by any test under ``make
        coverage``. Each is listed with its reason in
-       ``dv/coverage/cover_points``. Seven are rare timings that directed
-       tests aim at without reaching them, one needs a snoop beyond the
-       host's 32 credits, one is a write split that loses a cycle only for a
-       write data slot offered right after an AW, and one is a joined
-       eviction while accelerator operations hold all 120 entries.
+       ``dv/coverage/cover_points``. Eight are rare timings that directed
+       tests aim at without reaching them or that no test aims at, one needs
+       a snoop beyond the host's 32 credits, and one is a write split that
+       loses a cycle only for a write data slot offered right after an AW.
    * - CI time
-     - ``make ci`` took 2,759 s (46 minutes) on 8 cores in the last clean
-       run, against the aim of half an hour. The tests run twice, in the
-       simulator and in Verilator for coverage, and the longest snoop latency
-       tests take several minutes in each.
+     - ``.ci/run`` on a clean clone with an empty HOME took 1,839 s
+       (30.7 minutes) on 8 cores at 34fcbb6, against the aim of 30 minutes,
+       and 5,051 s (84 minutes) confined to 2 processors at e1abc5d, against
+       the limit of 100. The 8-core run failed only in the coverage report's
+       reason entries, which were then corrected, and the report run again on
+       that run's merged data passes. The critical path is the top-level
+       coverage build (1,373 s of the 8-core run), in which two large files
+       are compiled with optimization. The 2-core run was measured on a
+       machine loaded by other work, before the last tests and the coverage
+       build's job server change were added, so it is not a figure of the
+       final tree.
    * - B select timing change withdrawn
      - A B-ordering change that registered each AW before it joined its
        ID's list cleared the B-ordering paths in synthesis, but the B

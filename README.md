@@ -113,37 +113,48 @@ target that measured them.
 | snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 14 cycles, both banks | `make test`, `sys_snoop_latency` |
 | the same with all 32 snoops kept on one bank | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_bank` |
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_row` |
-| accelerator access, handshake to last R beat or B, one bank under a snoop storm | at most the bound T of `doc/interface.rst` | longest read 5,078 cycles (4,298 with seed 575982), not yet checked against T | `make test`, `sys_snoop_latency_one_bank` |
-| the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 9 cycles | `make test`, `sys_snpcur_storm` |
+| the same with the snoops on one row and partial writes placed to close it, in turn on two rows | at most 40 cycles | 34 and 33 cycles | `make test`, `share_merge_rows`, `share_merge_alternate` |
+| the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 8 cycles | `make test`, `sys_snpcur_storm` |
+| accelerator access, handshake to last R beat or B, every top-level test | at most the bound T of `doc/interface.rst` | every checked access within T; slowest 8,534 cycles (`mut_tracker_reserve_evict`, host held back), highest share of T 0.119 (`mut_tracker_evict_waiters`); under a one-bank storm 5,034 cycles (`sys_snoop_latency_one_bank_575982`) | `make test`, checker `chx_tb_bound` |
 | clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 71 ps of slack | `make synth` |
 | clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -171 ps, total -11,641 ps over 289 endpoints (eviction engine from the tag pipe state, accelerator port split, tracker issue) | `make synth` |
 | cells, registers, area | | 524,388 cells, 97,713 registers, 135,149 um2, 81 RAM macros | `make synth` |
 | unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 51.5 ps, and the accelerator port leaves 7 DRC violations and misses setup at WC by 2.4 ps | `make pnr-unit` (figures per unit in `syn/README.rst`) |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
-The synthesis figures were measured on the RTL with every timing change, and
-the layout and netlist figures on the commits that `syn/README.rst` gives for
-each unit.
+The synthesis figures were measured on the final RTL, and the layout and
+netlist figures on the commits that `syn/README.rst` gives for each unit.
 
-`make test` runs 215 tests, and every one passes. `make coverage` runs every listed test
-under Verilator and measured 99.3% of RTL lines (2,678 of 2,696) and 99.2% of
-branches (3,185 of 3,212), 336 of 346 checker cover points and 126 of 159
-functional bins, each item not hit listed with its reason in `dv/coverage/`.
-`make formal`
-proved 40 tasks in its last full run, and the five tracker limit and
-replay tasks added since pass when run on their own (one of them bounded),
-at the reduced sizes given in
-[formal/README.rst](formal/README.rst). The known issues say which
-properties are proved only in parts or checked only in simulation. `make
-mutants` kills 26 of the 28 planted faults of `dv/mutants/mutants.rst` and two
-are waived with their reasons. `make model` passed its 16 runs when the models
-last changed: the message and bank models hold, and each relaxed message-model variant and each
-bank model with a bypass, the CAM fold or the free hold switched off finds its
-violation (`doc/protocol_model.rst`).
+`make test` runs 222 tests, and all pass. One of them,
+`sys_snoop_latency_one_bank_575982`, is listed as known, because its slowest
+access sits at the test's own 5,000-cycle watchdog, so it passes or fails on a
+few cycles. `make coverage` runs every listed test under Verilator
+and measured 99.3% of RTL lines (2,670 of 2,688) and 99.2% of branches (3,176
+of 3,203), 343 of 353 checker cover points and 126 of 159 functional bins,
+each item not hit listed with its reason in `dv/coverage/`. `make formal`
+proves 45 tasks at the reduced sizes given in
+[formal/README.rst](formal/README.rst), one of them bounded, and the known
+issues say which properties are proved only in parts or checked only in
+simulation. `make mutants` kills 28 of the 30 planted faults of
+`dv/mutants/mutants.rst`, and two are waived with their reasons. `make model`
+passed its 16 runs when the models last changed: the message and bank models
+hold, and each relaxed message-model variant and each bank model with a
+bypass, the CAM fold or the free hold switched off finds its violation
+(`doc/protocol_model.rst`).
 
-Release 1.0 is not claimed. Some waits of a miss for a freed resource have
-no bound yet, the progress of the eviction reserve is argued but not proved
-as a whole, the tracker misses setup at WC in its layout, the accelerator
-port layout fails, and the netlist before repair still misses the clock. The
-open items are in
+`.ci/run` on a clean clone with an empty HOME took 1,839 s (30.7 minutes) on
+8 cores at 34fcbb6, a little over the half-hour aim, and failed only in two
+reason entries of the coverage report, which were corrected after it (the
+report run again on its merged data passes). It took 5,051 s (84
+minutes) confined to 2 processors at e1abc5d on a machine loaded by other
+work. The synthesizable RTL (`rtl/*.sv` and `rtl/common/*.sv`, without the
+bound checkers) has 9,997 lines without blank and comment-only lines, counted
+with `cat rtl/*.sv rtl/common/*.sv | grep -v '^\s*$' | grep -v '^\s*//' | wc -l`.
+
+Release 1.0 is not claimed. A miss that waits for a freed way, victim buffer
+entry or eviction entry can lose it to younger misses without a bound, the
+progress of the eviction reserve is argued but not proved as a whole, the
+tracker misses setup at WC in its layout, the accelerator port layout fails,
+no unit has been laid out again on every change of the final RTL, and the
+netlist before repair still misses the clock. The open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
