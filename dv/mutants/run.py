@@ -33,10 +33,28 @@ def testbench_lines(text):
     return {line for line in text.splitlines() if line and not re.match(r"#|\S+:\d+:", line)}
 
 
+# Copy the tree's files that git does not ignore. Other jobs write and remove scratch files
+# in the tree meanwhile: an untracked file that is gone by the time it is copied is skipped.
+def copy_tree(copy):
+    def listing(*options):
+        result = subprocess.run(["git", "ls-files", "-z", *options], cwd=ROOT, capture_output=True)
+        if result.returncode:
+            raise SystemExit(f"mutants: git ls-files failed in {ROOT}: {result.stderr.decode()}")
+        return [name for name in result.stdout.decode().split("\0") if name]
+    tracked = set(listing("--cached"))
+    for name in sorted(tracked | set(listing("--others", "--exclude-standard"))):
+        (copy / name).parent.mkdir(parents=True, exist_ok=True)
+        try:
+            shutil.copy2(ROOT / name, copy / name, follow_symlinks=False)
+        except FileNotFoundError:
+            if name in tracked:
+                raise
+
+
 def mutant(row, out, timeout):
     copy = out / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
+    copy_tree(copy)
 
     # Take the old text nearest its recorded line
     path = copy / row["file"]
