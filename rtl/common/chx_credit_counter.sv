@@ -15,12 +15,10 @@ module chx_credit_counter #(
 );
 
   logic [CountWidth-1:0] count_q;
-  logic count_enable;
   logic [CountWidth-1:0] count_d;
 
   // Load wins over a return or a take in the same cycle
   always_comb begin
-    count_enable = init_i || (return_valid_i != take_valid_i);
     if (init_i) begin
       count_d = init_value_i;
     end else if (return_valid_i) begin
@@ -33,7 +31,7 @@ module chx_credit_counter #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (count_enable) begin
+    end else if (init_i || (return_valid_i != take_valid_i)) begin
       count_q <= count_d;
     end
   end

@@ -33,27 +33,11 @@ module chx_ram_1r1w #(
     return KindRegfile32x46;
   endfunction
 
-  function automatic int unsigned macro_words(int unsigned kind);
-    case (kind)
-      KindRegfile128x64: return 128;
-      KindRegfile64x64: return 64;
-      KindRegfile32x46: return 32;
-      default: return DEPTH;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned kind);
-    case (kind)
-      KindRegfile128x64: return 64;
-      KindRegfile64x64: return 64;
-      KindRegfile32x46: return 46;
-      default: return WIDTH;
-    endcase
-  endfunction
-
   localparam int unsigned MacroKind = macro_kind(DEPTH, WIDTH);
-  localparam int unsigned MacroWords = macro_words(MacroKind);
-  localparam int unsigned MacroBits = macro_bits(MacroKind);
+  localparam int unsigned MacroWords = (MacroKind == KindRegfile128x64) ? 128 :
+      (MacroKind == KindRegfile64x64) ? 64 : (MacroKind == KindRegfile32x46) ? 32 : DEPTH;
+  localparam int unsigned MacroBits = (MacroKind == KindFlops) ? WIDTH :
+      (MacroKind == KindRegfile32x46) ? 46 : 64;
   localparam int unsigned MacroAddressWidth = $clog2(MacroWords);
   localparam int unsigned Columns = (WIDTH + MacroBits - 1) / MacroBits;
   localparam int unsigned Rows = (DEPTH + MacroWords - 1) / MacroWords;

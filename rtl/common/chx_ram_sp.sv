@@ -29,27 +29,11 @@ module chx_ram_sp #(
     return KindRam64x256;
   endfunction
 
-  function automatic int unsigned macro_words(int unsigned kind);
-    case (kind)
-      KindRam256x256: return 256;
-      KindRam64x256: return 64;
-      KindRam128x64: return 128;
-      default: return DEPTH;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned kind);
-    case (kind)
-      KindRam256x256: return 256;
-      KindRam64x256: return 256;
-      KindRam128x64: return 64;
-      default: return WIDTH;
-    endcase
-  endfunction
-
   localparam int unsigned MacroKind = macro_kind(DEPTH, WIDTH);
-  localparam int unsigned MacroWords = macro_words(MacroKind);
-  localparam int unsigned MacroBits = macro_bits(MacroKind);
+  localparam int unsigned MacroWords = (MacroKind == KindRam256x256) ? 256 :
+      (MacroKind == KindRam64x256) ? 64 : (MacroKind == KindRam128x64) ? 128 : DEPTH;
+  localparam int unsigned MacroBits = (MacroKind == KindFlops) ? WIDTH :
+      (MacroKind == KindRam128x64) ? 64 : 256;
   localparam int unsigned MacroAddressWidth = $clog2(MacroWords);
   localparam int unsigned Columns = (WIDTH + MacroBits - 1) / MacroBits;
   localparam int unsigned Rows = (DEPTH + MacroWords - 1) / MacroWords;
