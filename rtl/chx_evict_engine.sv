@@ -45,6 +45,9 @@ module chx_evict_engine
   line_addr_t   [ VB_ENTRIES-1:0] entry_line_q;
   logic         [ VB_ENTRIES-1:0] entry_stale_d;
   logic         [ VB_ENTRIES-1:0] entry_retire;
+  logic         [ VB_ENTRIES-1:0] entry_live;
+  logic         [ VB_ENTRIES-1:0] token_onehot;
+  logic         [ VB_ENTRIES-1:0] alloc_held_q;
 
   // Snoops waiting for victim data, one slot a snoop engine entry
   logic         [SNP_ENTRIES-1:0] snoop_pending_q;
@@ -58,7 +61,6 @@ module chx_evict_engine
   logic         [      BANKS-1:0] snoop_make_stale;
 
   // Per-cycle events decoded to entries
-  logic         [ VB_ENTRIES-1:0] alloc_onehot;
   logic         [ VB_ENTRIES-1:0] data_onehot;
   logic         [ VB_ENTRIES-1:0] snoop_onehot;
   logic         [ VB_ENTRIES-1:0] snoop_stale_onehot;
@@ -67,7 +69,6 @@ module chx_evict_engine
   logic         [ VB_ENTRIES-1:0] wb_sent_onehot;
   logic                           wb_sent_valid;
   vb_idx_t                        wb_sent_idx;
-  vb_alloc_t    [ VB_ENTRIES-1:0] alloc_by_entry;
 
   // Eviction answer
   vb_idx_t                        pull_idx;
@@ -91,11 +92,8 @@ module chx_evict_engine
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_token
     logic [VB_BANK_ENTRIES-1:0] half_free;
     logic [ BankEntryWidth-1:0] half_idx;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [VB_BANK_ENTRIES-1:0] half_onehot;
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    assign half_free = ~entry_valid_q[bank*VB_BANK_ENTRIES+:VB_BANK_ENTRIES];
+    assign half_free = ~entry_live[bank*VB_BANK_ENTRIES+:VB_BANK_ENTRIES];
 
     chx_find_first #(
         .N(VB_BANK_ENTRIES)
@@ -103,7 +101,7 @@ module chx_evict_engine
         .in_i    (half_free),
         .found_o (evb_bank_token_valid_o[bank]),
         .index_o (half_idx),
-        .onehot_o(half_onehot)
+        .onehot_o(token_onehot[bank*VB_BANK_ENTRIES+:VB_BANK_ENTRIES])
     );
 
     assign evb_bank_token_idx_o[bank] = {1'(bank), half_idx};
@@ -125,17 +123,11 @@ module chx_evict_engine
 
   // Decode bank events; a victim entry belongs to one bank, so at most one event of a kind hits it
   always_comb begin
-    alloc_onehot = '0;
     data_onehot = '0;
     snoop_onehot = '0;
     snoop_stale_onehot = '0;
     snoop_record = '0;
-    alloc_by_entry = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (bank_evb_alloc_valid_i[bank]) begin
-        alloc_onehot[bank_evb_alloc_i[bank].idx]   = 1'b1;
-        alloc_by_entry[bank_evb_alloc_i[bank].idx] = bank_evb_alloc_i[bank];
-      end
       if (bank_evb_data_valid_i[bank]) begin
         data_onehot[bank_evb_data_i[bank].idx] = 1'b1;
       end
@@ -151,6 +143,7 @@ module chx_evict_engine
     end
   end
 
+  assign entry_live = entry_valid_q | alloc_held_q;
   assign entry_stale_d = entry_stale_q | snoop_stale_onehot;
 
   // Decide the eviction answer against the flags after this cycle's snoops
@@ -190,21 +183,14 @@ module chx_evict_engine
   // Entry state
   for (genvar entry = 0; entry < VB_ENTRIES; entry++) begin : g_entry
     // Free an answered entry once its line is in and no snoop still has to read it
+    // Its flags are cleared as well, because the next allocation is live a cycle before it reaches
+    // the flops.
     assign entry_retire[entry] = entry_reported_q[entry] && entry_data_here_q[entry] &&
         !entry_snoop_waiting[entry] && !snoop_onehot[entry];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         entry_valid_q[entry] <= 1'b0;
-        entry_dirty_q[entry] <= 1'b0;
-        entry_stale_q[entry] <= 1'b0;
-        entry_data_here_q[entry] <= 1'b0;
-        entry_send_q[entry] <= 1'b0;
-        entry_done_q[entry] <= 1'b0;
-        entry_reported_q[entry] <= 1'b0;
-      end else if (alloc_onehot[entry]) begin
-        entry_valid_q[entry] <= 1'b1;
-        entry_dirty_q[entry] <= alloc_by_entry[entry].dirty;
         entry_stale_q[entry] <= 1'b0;
         entry_data_here_q[entry] <= 1'b0;
         entry_send_q[entry] <= 1'b0;
@@ -212,8 +198,11 @@ module chx_evict_engine
         entry_reported_q[entry] <= 1'b0;
       end else if (entry_retire[entry]) begin
         entry_valid_q[entry] <= 1'b0;
+        entry_stale_q[entry] <= 1'b0;
+        entry_data_here_q[entry] <= 1'b0;
         entry_reported_q[entry] <= 1'b0;
-      end else if (entry_valid_q[entry]) begin
+      end else if (entry_live[entry]) begin
+        entry_valid_q[entry] <= 1'b1;
         entry_stale_q[entry] <= entry_stale_d[entry];
         if (data_onehot[entry]) begin
           entry_data_here_q[entry] <= 1'b1;
@@ -234,19 +223,36 @@ module chx_evict_engine
       end
     end
 
+    // Hold an allocation for a cycle, and load the offered entry's fields every cycle
+    // The bank decides an eviction late in its resolve cycle, so the flags take it from a register
+    // and the entry counts as live meanwhile. A bank allocates only the entry it is offered.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        alloc_held_q[entry]  <= 1'b0;
+        entry_dirty_q[entry] <= 1'b0;
+      end else begin
+        alloc_held_q[entry] <= token_onehot[entry] && bank_evb_alloc_valid_i[entry/VB_BANK_ENTRIES];
+        if (token_onehot[entry]) begin
+          entry_dirty_q[entry] <= bank_evb_alloc_i[entry/VB_BANK_ENTRIES].dirty;
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      if (alloc_onehot[entry]) begin
-        entry_line_q[entry] <= alloc_by_entry[entry].line;
-        entry_trk_idx_q[entry] <= alloc_by_entry[entry].trk_idx;
-      end else if (pull_onehot[entry]) begin
+      if (token_onehot[entry]) begin
+        entry_line_q[entry] <= bank_evb_alloc_i[entry/VB_BANK_ENTRIES].line;
+      end
+      if (pull_onehot[entry]) begin
         entry_trk_idx_q[entry] <= trk_evb_pull_i.trk_idx;
+      end else if (token_onehot[entry]) begin
+        entry_trk_idx_q[entry] <= bank_evb_alloc_i[entry/VB_BANK_ENTRIES].trk_idx;
       end
     end
   end
 
   assign evb_bank_dirty_o = entry_dirty_q;
   assign evb_bank_stale_o = entry_stale_q;
-  assign evb_ctl_busy_o   = |entry_valid_q;
+  assign evb_ctl_busy_o   = |entry_live;
 
   // Snoop reads wait for their victim line
   for (genvar snoop = 0; snoop < SNP_ENTRIES; snoop++) begin : g_snoop

@@ -22,6 +22,7 @@ module chx_evict_engine_chk
     input logic                            hif_evb_data_ready_i,
     input logic                            evb_ctl_busy_o,
     input logic          [ VB_ENTRIES-1:0] entry_valid_q,
+    input logic          [ VB_ENTRIES-1:0] entry_live,
     input logic          [ VB_ENTRIES-1:0] entry_data_here_q,
     input logic          [ VB_ENTRIES-1:0] entry_send_q,
     input logic          [ VB_ENTRIES-1:0] entry_done_q,
@@ -31,7 +32,8 @@ module chx_evict_engine_chk
     input logic          [SNP_ENTRIES-1:0] snoop_pending_q,
     input logic          [SNP_ENTRIES-1:0] snoop_record,
     input logic          [ VB_ENTRIES-1:0] entry_retire,
-    input logic          [ VB_ENTRIES-1:0] alloc_onehot
+    input logic          [ VB_ENTRIES-1:0] alloc_onehot,
+    input logic          [ VB_ENTRIES-1:0] snoop_onehot
 );
 
   default clocking @(posedge clk_i);
@@ -54,10 +56,10 @@ module chx_evict_engine_chk
   cover property (evb_hif_data_valid_o && hif_evb_data_ready_i);
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    // Tokens are free entries of the bank's own half
+    // Tokens are free entries of the bank's own half, with no allocation held
     a_token_free :
     assert property (evb_bank_token_valid_o[bank] |->
-        !entry_valid_q[evb_bank_token_idx_o[bank]] &&
+        !entry_live[evb_bank_token_idx_o[bank]] &&
         evb_bank_token_idx_o[bank][VB_IDX_W-1] == 1'(bank));
     c_token_none :
     cover property (!evb_bank_token_valid_o[bank]);
@@ -74,7 +76,7 @@ module chx_evict_engine_chk
     // Data fills a live entry of the bank once
     a_data_live :
     assert property (bank_evb_data_valid_i[bank] |->
-        entry_valid_q[bank_evb_data_i[bank].idx] && !entry_data_here_q[bank_evb_data_i[bank].idx] &&
+        entry_live[bank_evb_data_i[bank].idx] && !entry_data_here_q[bank_evb_data_i[bank].idx] &&
         bank_evb_data_i[bank].idx[VB_IDX_W-1] == 1'(bank));
     c_data :
     cover property (bank_evb_data_valid_i[bank]);
@@ -82,7 +84,7 @@ module chx_evict_engine_chk
     // Snoops name a live entry of the bank
     a_snoop_live :
     assert property (bank_evb_snoop_valid_i[bank] |->
-        entry_valid_q[bank_evb_snoop_i[bank].idx] &&
+        entry_live[bank_evb_snoop_i[bank].idx] &&
         bank_evb_snoop_i[bank].idx[VB_IDX_W-1] == 1'(bank));
     c_snoop_before_data :
     cover property (bank_evb_snoop_valid_i[bank] && !entry_data_here_q[bank_evb_snoop_i[bank].idx]);
@@ -107,7 +109,7 @@ module chx_evict_engine_chk
   // One eviction answer per entry
   a_pull_live :
   assert property (trk_evb_pull_valid_i |->
-      entry_valid_q[trk_evb_pull_idx] && !entry_send_q[trk_evb_pull_idx] &&
+      entry_live[trk_evb_pull_idx] && !entry_send_q[trk_evb_pull_idx] &&
       !entry_done_q[trk_evb_pull_idx] && !entry_reported_q[trk_evb_pull_idx]);
   c_pull_before_data :
   cover property (trk_evb_pull_valid_i && !entry_data_here_q[trk_evb_pull_idx]);
@@ -120,9 +122,14 @@ module chx_evict_engine_chk
   c_snoop_waiting :
   cover property (snoop_pending_q != '0);
 
-  // Allocation and retirement never meet on one entry
+  // A held allocation names a free entry, whose flags were cleared when it retired
   a_alloc_free_entry :
   assert property ((alloc_onehot & (entry_valid_q | entry_retire)) == '0);
+  a_alloc_flags_clear :
+  assert property ((alloc_onehot & (entry_stale_q | entry_data_here_q | entry_send_q | entry_done_q |
+      entry_reported_q)) == '0);
+  c_alloc_snooped :
+  cover property ((alloc_onehot & snoop_onehot) != '0);
   c_retire :
   cover property (entry_retire != '0);
 
@@ -150,7 +157,7 @@ module chx_evict_engine_chk
   cover property (evb_hif_data_valid_o && !evb_hif_data_o.snoop_valid && hif_evb_data_ready_i);
 
   a_busy :
-  assert property (evb_ctl_busy_o == (entry_valid_q != '0));
+  assert property (evb_ctl_busy_o == (entry_live != '0));
   c_busy_full :
   cover property (&entry_valid_q);
 
@@ -181,6 +188,7 @@ bind chx_evict_engine chx_evict_engine_chk u_chx_evict_engine_chk (
     .hif_evb_data_ready_i  (hif_evb_data_ready_i),
     .evb_ctl_busy_o        (evb_ctl_busy_o),
     .entry_valid_q         (entry_valid_q),
+    .entry_live            (entry_live),
     .entry_data_here_q     (entry_data_here_q),
     .entry_send_q          (entry_send_q),
     .entry_done_q          (entry_done_q),
@@ -190,5 +198,6 @@ bind chx_evict_engine chx_evict_engine_chk u_chx_evict_engine_chk (
     .snoop_pending_q       (snoop_pending_q),
     .snoop_record          (snoop_record),
     .entry_retire          (entry_retire),
-    .alloc_onehot          (alloc_onehot)
+    .alloc_onehot          (alloc_held_q),
+    .snoop_onehot          (snoop_onehot)
 );
