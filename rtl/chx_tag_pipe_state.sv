@@ -26,6 +26,10 @@ module chx_tag_pipe_state
   way_state_e [  WAYS-1:0] write_state_q;
   logic       [PLRU_W-1:0] write_plru_q;
 
+  // Copy of the resolve write for the newer-hit bypass alone
+  way_state_e [  WAYS-1:0] newer_state_q;
+  logic       [PLRU_W-1:0] newer_plru_q;
+
   // Set read in s2, for the operation now in resolve
   way_state_e [  WAYS-1:0] read_state_q;
   logic       [PLRU_W-1:0] read_plru_q;
@@ -47,6 +51,15 @@ module chx_tag_pipe_state
         write_plru_q  <= write_plru_i;
       end
     end
+  end
+
+  // Copy the resolve write every cycle for the bypass
+  // The held write fans out to every set of the array, and its buffer tree sat in front of the
+  // victim choice and the eviction plan. The copy has no enable, so synthesis keeps it apart. It
+  // is read only behind newer_hit_q, which is reset.
+  always_ff @(posedge clk_i) begin
+    newer_state_q <= write_state_i;
+    newer_plru_q  <= write_plru_i;
   end
 
   // State array
@@ -78,7 +91,7 @@ module chx_tag_pipe_state
   end
 
   // Take the newer copy when the previous resolve wrote this set
-  assign state_o = newer_hit_q ? write_state_q : read_state_q;
-  assign plru_o  = newer_hit_q ? write_plru_q : read_plru_q;
+  assign state_o = newer_hit_q ? newer_state_q : read_state_q;
+  assign plru_o  = newer_hit_q ? newer_plru_q : read_plru_q;
 
 endmodule
