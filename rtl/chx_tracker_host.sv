@@ -167,17 +167,17 @@ module chx_tracker_host
   end
 
   // Answer an eviction through the eviction engine in the next cycle
+  // The fields load every cycle and are read only with the valid bit. An enable would join the
+  // short path from the response tag to the index with its long one through the decode.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evb_pull_valid_q <= 1'b0;
       evb_pull_q <= '0;
     end else begin
       evb_pull_valid_q <= evict_pull_o;
-      if (evict_pull_o) begin
-        evb_pull_q.idx <= entry_vb_idx_i[rsp_idx];
-        evb_pull_q.trk_idx <= rsp_idx;
-        evb_pull_q.drop <= state_allowed && rsp_drop;
-      end
+      evb_pull_q.idx <= entry_vb_idx_i[rsp_idx];
+      evb_pull_q.trk_idx <= rsp_idx;
+      evb_pull_q.drop <= state_allowed && rsp_drop;
     end
   end
 

@@ -71,13 +71,12 @@ module chx_tracker_issue
   localparam int unsigned OpCountWidth = $clog2(OpDepth + 1);
   localparam int unsigned NodeCount = 2 ** $bits(op_ref_t);
 
-  // Only the index of the grant is used
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRIES-1:0] grant_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [ENTRIES-1:0] request;
   logic grant_valid;
   trk_idx_t grant_idx;
+  logic grant_fill;
+  trk_op_kind_e grant_kind;
   logic pick_valid;
   logic advance;
   logic pick_direct;
@@ -121,10 +120,7 @@ module chx_tracker_issue
   // The entry picked last cycle still looks ready until its pick is applied
   // Decode it from the pick's registers, since a registered one-hot joined the host tags' short
   // path to its decode with their long one through the pick, and hold repair padded both.
-  always_comb begin
-    apply_onehot = '0;
-    apply_onehot[apply_idx_q] = apply_valid_q;
-  end
+  assign apply_onehot = apply_valid_q ? (ENTRIES'(1) << apply_idx_q) : '0;
   assign request = ready_i & ~apply_onehot;
 
   chx_rr_arb #(
@@ -139,21 +135,32 @@ module chx_tracker_issue
       .grant_index_o(grant_idx)
   );
 
+  // Read the grant's fields through its one-hot, which is ready before its index
+  assign grant_fill = |(fill_read_i & grant_onehot);
+
+  always_comb begin
+    grant_kind = TOP_FILL;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (grant_onehot[entry]) begin
+        grant_kind = trk_op_kind_e'(grant_kind | kind_i[entry]);
+      end
+    end
+  end
+
   // Pick one entry a cycle; a fill also needs the shared read port
   // No entry is picked while a result reports a lost shared copy: its entry may be an upgrade whose
   // grant has just been applied, and it must wait for the data that the loss makes it expect.
   assign pick_direct = !grant_valid && direct_valid_i;
   assign pick_idx = grant_valid ? grant_idx : direct_idx_i;
-  assign pick_fill = grant_valid ? fill_read_i[grant_idx] :
-      (direct_valid_i && fill_read_i[direct_idx_i]);
+  assign pick_fill = grant_valid ? grant_fill : (direct_valid_i && fill_read_i[direct_idx_i]);
   assign fill_want_o = room && !lost_any_i && pick_fill;
   assign pick_valid = room && !lost_any_i && (grant_valid || pick_direct) &&
       (!pick_fill || fill_grant_i);
-  assign pick_kind = grant_valid ? kind_i[grant_idx] : kind_i[direct_idx_i];
+  assign pick_kind = grant_valid ? grant_kind : kind_i[direct_idx_i];
 
   // Advance the arbiter from its own grant, so a completion picked beside it is not on the path
-  assign advance = grant_valid && room && !lost_any_i && (!fill_read_i[grant_idx] || fill_grant_i);
-  assign pick_from_list = grant_valid && from_list_i[grant_idx];
+  assign advance = grant_valid && room && !lost_any_i && (!grant_fill || fill_grant_i);
+  assign pick_from_list = |(from_list_i & grant_onehot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,7 +171,7 @@ module chx_tracker_issue
       apply_from_list_q <= 1'b0;
     end else begin
       apply_valid_q <= pick_valid;
-      apply_fill_q  <= pick_valid && pick_fill;
+      apply_fill_q <= pick_valid && pick_fill;
 
       // Load the pick's fields every cycle, since they are read only with apply_valid_q. An
       // enable would join the host tags' short path to the index with their long one to the pick.
