@@ -38,47 +38,55 @@ module chx_tracker_cam
     output logic [ENTRIES-1:0] hold_o
 );
 
+  // Entries that a result creates: request, wait and eviction
+  localparam int unsigned NewKinds = 3;
+
   logic [ENTRIES-1:0] match_s2;
   logic [ENTRIES-1:0] match_q3;
+  logic [ENTRIES-1:0] created_q3;
+  logic [ENTRIES-1:0] lookup_match;
+  bank_set_t lookup_set;
   logic [WAYS-1:0] locked_s2;
   logic [WAYS-1:0] locked_q3;
   logic lookup_valid_q3;
   logic [ENTRIES-1:0] hit_vector;
-  logic request_s2;
-  logic wait_s2;
-  logic evict_s2;
+  logic [NewKinds-1:0] new_hit_s2;
+  logic [NewKinds-1:0] new_valid_q3;
+  trk_idx_t [NewKinds-1:0] new_idx_q3;
+  logic [NewKinds-1:0] new_hit_q3;
 
-  // Compare the s2 line against every live entry and the entries being created
-  assign request_s2 = result_i.request_valid && (result_i.request_line == lookup_line_i);
-  assign wait_s2 = result_i.wait_valid && (result_i.wait_line == lookup_line_i);
-  assign evict_s2 = result_i.evict_valid && (result_i.evict_line == lookup_line_i);
+  // Compare the s2 line against every live entry and the lines of the entries being created
+  // The valid bits and indexes of the result are registered apart from the compare and applied in
+  // s3, so no short path from a result bit shares a flop with the long compare.
+  assign new_hit_s2 = {
+    result_i.request_line == lookup_line_i,
+    result_i.wait_line == lookup_line_i,
+    result_i.evict_line == lookup_line_i
+  };
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      match_s2[entry] = lookup_valid_i && ((entry_valid_i[entry] &&
-          (entry_line_i[entry] == lookup_line_i)) ||
-          (request_s2 && (result_i.request_idx == trk_idx_t'(entry))) ||
-          (wait_s2 && (result_i.wait_idx == trk_idx_t'(entry))) ||
-          (evict_s2 && (result_i.evict_idx == trk_idx_t'(entry))));
+      match_s2[entry] = entry_valid_i[entry] && (entry_line_i[entry] == lookup_line_i);
     end
   end
 
   // Collect the ways of the lookup's set held by live entries
+  assign lookup_set = line_bank_set(lookup_line_i);
+
   always_comb begin
     locked_s2 = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (lookup_valid_i && entry_valid_i[entry] && entry_allocated_i[entry] && (line_bank(
+      if (entry_valid_i[entry] && entry_allocated_i[entry] && (line_bank(
               entry_line_i[entry]
           ) == 1'(BANK)) && (line_bank_set(
               entry_line_i[entry]
-          ) == line_bank_set(
-              lookup_line_i
-          ))) begin
+          ) == lookup_set)) begin
         locked_s2[entry_way_i[entry]] = 1'b1;
       end
     end
-    if (lookup_valid_i && result_i.request_valid && result_i.request_allocated &&
-        (line_bank_set(result_i.request_line) == line_bank_set(lookup_line_i))) begin
+    if (result_i.request_valid && result_i.request_allocated && (line_bank_set(
+            result_i.request_line
+        ) == lookup_set)) begin
       locked_s2[result_i.request_way] = 1'b1;
     end
   end
@@ -88,15 +96,31 @@ module chx_tracker_cam
       lookup_valid_q3 <= 1'b0;
       match_q3 <= '0;
       locked_q3 <= '0;
+      new_valid_q3 <= '0;
+      new_idx_q3 <= '0;
+      new_hit_q3 <= '0;
     end else begin
       lookup_valid_q3 <= lookup_valid_i;
       match_q3 <= match_s2;
       locked_q3 <= locked_s2;
+      new_valid_q3 <= {result_i.request_valid, result_i.wait_valid, result_i.evict_valid};
+      new_idx_q3 <= {result_i.request_idx, result_i.wait_idx, result_i.evict_idx};
+      new_hit_q3 <= new_hit_s2;
     end
   end
 
-  // Drop entries freed since the compare, then encode
-  assign hit_vector = match_q3 & entry_valid_i;
+  // Add the created entries, drop entries freed since the compare, then encode
+  always_comb begin
+    created_q3 = '0;
+    for (int unsigned kind = 0; kind < NewKinds; kind++) begin
+      if (new_valid_q3[kind] && new_hit_q3[kind]) begin
+        created_q3[new_idx_q3[kind]] = 1'b1;
+      end
+    end
+  end
+
+  assign lookup_match = lookup_valid_q3 ? (match_q3 | created_q3) : '0;
+  assign hit_vector   = lookup_match & entry_valid_i;
 
   always_comb begin
     match_o = '0;
@@ -130,6 +154,6 @@ module chx_tracker_cam
   end
 
   // Keep a matched entry until the result of its lookup is applied
-  assign hold_o = match_q3;
+  assign hold_o = lookup_match;
 
 endmodule
