@@ -15,9 +15,9 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-order: read_slang --top chx_axi_rdb_props -G BOUND=-1 -G ORDER=1 -G BEATS=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_ram_1r1w.sv chx_axi_first_free.sv chx_axi_order_list.sv chx_axi_rdb.sv chx_axi_rdb_props.sv
-beats: read_slang --top chx_axi_rdb_props -G BOUND=-1 -G ORDER=0 -G BEATS=1 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_ram_1r1w.sv chx_axi_first_free.sv chx_axi_order_list.sv chx_axi_rdb.sv chx_axi_rdb_props.sv
-bound: read_slang --top chx_axi_rdb_props -G BOUND=2 -G ORDER=0 -G BEATS=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_ram_1r1w.sv chx_axi_first_free.sv chx_axi_order_list.sv chx_axi_rdb.sv chx_axi_rdb_props.sv
+order: read_slang --top chx_axi_rdb_props -G BOUND=-1 -G ORDER=1 -G BEATS=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_ram_1r1w.sv chx_axi_order_list.sv chx_axi_offer.sv chx_axi_rdb.sv chx_axi_rdb_props.sv
+beats: read_slang --top chx_axi_rdb_props -G BOUND=-1 -G ORDER=0 -G BEATS=1 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_ram_1r1w.sv chx_axi_order_list.sv chx_axi_offer.sv chx_axi_rdb.sv chx_axi_rdb_props.sv
+bound: read_slang --top chx_axi_rdb_props -G BOUND=2 -G ORDER=0 -G BEATS=0 chx_pkg.sv chx_fifo.sv chx_find_first.sv chx_ram_1r1w.sv chx_axi_order_list.sv chx_axi_offer.sv chx_axi_rdb.sv chx_axi_rdb_props.sv
 prep -top chx_axi_rdb_props
 
 [files]
@@ -25,7 +25,7 @@ prep -top chx_axi_rdb_props
 ../rtl/common/chx_fifo.sv
 ../rtl/common/chx_find_first.sv
 ../rtl/common/chx_ram_1r1w.sv
-../rtl/chx_axi_first_free.sv
 ../rtl/chx_axi_order_list.sv
+../rtl/chx_axi_offer.sv
 ../rtl/chx_axi_rdb.sv
 chx_axi_rdb_props.sv

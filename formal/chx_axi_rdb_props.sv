@@ -57,8 +57,6 @@ module chx_axi_rdb_props
       .free_valid_o        (free_valid),
       .free_slot_o         (free_slot),
       .alloc_valid_i       (alloc_valid_i),
-      .alloc_bank_i        (alloc_bank_i),
-      .alloc_slot_i        (alloc_slot),
       .alloc_id_i          (axi_id_t'(alloc_id_i)),
       .alloc_last_i        (alloc_last_i),
       .alloc_error_i       (alloc_error_i),

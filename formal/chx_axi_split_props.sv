@@ -32,8 +32,6 @@ module chx_axi_split_props
   logic [BANKS-1:0] op_valid;
   line_op_t [BANKS-1:0] op;
   logic issue_valid;
-  logic issue_bank;
-  slot_t issue_slot;
   axi_id_t issue_id;
   logic issue_last;
   logic issue_error;
@@ -62,8 +60,6 @@ module chx_axi_split_props
       .op_o          (op),
       .op_ready_i    (op_ready_i),
       .issue_valid_o (issue_valid),
-      .issue_bank_o  (issue_bank),
-      .issue_slot_o  (issue_slot),
       .issue_id_o    (issue_id),
       .issue_last_o  (issue_last),
       .issue_error_o (issue_error),
@@ -142,11 +138,23 @@ module chx_axi_split_props
     end
   end
 
-  // Count the cycles without an issue in which a slot is offered and no bank holds back a line
+  // Count the cycles without an issue in which a slot is offered, no bank holds back a line and
+  // no drain was active in this cycle or the one before, since a line stalled by a drain waits
+  // one cycle more to take its mode again
   logic path_cycle;
+  logic drain_q;
   logic [WaitWidth-1:0] wait_q;
 
-  assign path_cycle = slot_valid_i == '1 && (op_valid & ~op_ready_i) == '0 && !drain_active_i;
+  assign path_cycle = slot_valid_i == '1 && (op_valid & ~op_ready_i) == '0 && !drain_active_i &&
+      !drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= drain_active_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,8 +198,5 @@ module chx_axi_split_props
       end
     end
   end
-
-  logic unused_props;
-  assign unused_props = ^{issue_bank, issue_slot};
 
 endmodule

@@ -27,29 +27,28 @@ module chx_axi_bresp
     output axi_b_t                                     axi_b_o
 );
 
-  localparam int unsigned Entries = ENTRIES;
   localparam int unsigned StepWidth = $clog2(DONE_SOURCES + 1);
 
   typedef logic [EntryWidth-1:0] entry_t;
 
-  logic [Entries-1:0] free_q;
-  logic [Entries-1:0] free_d;
-  logic [Entries-1:0] w_done_q;
-  logic [Entries-1:0] w_done_d;
-  logic [Entries-1:0] error_q;
-  logic [Entries-1:0] error_d;
-  logic [CountWidth-1:0] remaining_q[Entries];
-  logic [CountWidth-1:0] remaining_d[Entries];
-  axi_id_t id_q[Entries];
-  logic [Entries-1:0] unused_free_onehot;
+  logic [ENTRIES-1:0] free_q;
+  logic [ENTRIES-1:0] free_d;
+  logic [ENTRIES-1:0] w_done_q;
+  logic [ENTRIES-1:0] w_done_d;
+  logic [ENTRIES-1:0] error_q;
+  logic [ENTRIES-1:0] error_d;
+  logic [CountWidth-1:0] remaining_q[ENTRIES];
+  logic [CountWidth-1:0] remaining_d[ENTRIES];
+  axi_id_t id_q[ENTRIES];
+  logic [ENTRIES-1:0] unused_free_onehot;
 
-  logic [Entries-1:0] head;
-  logic [Entries-1:0] head_held;
-  logic [Entries-1:0] head_next;
-  logic [Entries-1:0] complete_q;
-  logic [Entries-1:0] complete_d;
-  logic [Entries-1:0] successor_eligible;
-  logic [Entries-1:0] unused_select_onehot;
+  logic [ENTRIES-1:0] head;
+  logic [ENTRIES-1:0] head_held;
+  logic [ENTRIES-1:0] head_next;
+  logic [ENTRIES-1:0] complete_q;
+  logic [ENTRIES-1:0] complete_d;
+  logic [ENTRIES-1:0] successor_eligible;
+  logic [ENTRIES-1:0] unused_select_onehot;
   logic held_found;
   entry_t held_entry;
   entry_t successor_entry;
@@ -61,7 +60,7 @@ module chx_axi_bresp
 
   // Offer the lowest free entry to the next AW
   chx_find_first #(
-      .N(Entries)
+      .N(ENTRIES)
   ) u_free_first (
       .in_i    (free_q),
       .found_o (free_valid_o),
@@ -74,7 +73,7 @@ module chx_axi_bresp
     free_d   = free_q;
     w_done_d = w_done_q;
     error_d  = error_q;
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       logic [StepWidth-1:0] step;
       step = '0;
       for (int unsigned source = 0; source < DONE_SOURCES; source++) begin
@@ -91,7 +90,7 @@ module chx_axi_bresp
 
     // Register completion ahead of the allocation. An entry that is free now is never complete
     // in the next cycle, which keeps the free search off these registers.
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       complete_d[entry] = !free_q[entry] && w_done_d[entry] && (remaining_d[entry] == '0);
     end
 
@@ -112,7 +111,7 @@ module chx_axi_bresp
       w_done_q <= '0;
       error_q <= '0;
       complete_q <= '0;
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         remaining_q[entry] <= '0;
       end
     end else begin
@@ -120,7 +119,7 @@ module chx_axi_bresp
       w_done_q <= w_done_d;
       error_q <= error_d;
       complete_q <= complete_d;
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         remaining_q[entry] <= remaining_d[entry];
       end
     end
@@ -134,7 +133,7 @@ module chx_axi_bresp
 
   // Keep each ID's bursts in AW order
   chx_axi_order_list #(
-      .ENTRIES(Entries),
+      .ENTRIES(ENTRIES),
       .IDS    (IDS)
   ) u_order (
       .clk_i            (clk_i),
@@ -156,7 +155,7 @@ module chx_axi_bresp
   assign successor_eligible = head_next & complete_q;
 
   chx_rr_arb #(
-      .N(Entries)
+      .N(ENTRIES)
   ) u_select (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -32,6 +32,8 @@ module chx_axi_port
     input  logic        [BANKS-1:0] bank_axi_wr_ready_i,
     input  logic        [BANKS-1:0] bank_axi_wdb_req_i,
     input  slot_t       [BANKS-1:0] bank_axi_wdb_slot_i,
+    input  logic        [BANKS-1:0] bank_axi_share_first_i,
+    input  logic        [BANKS-1:0] bank_axi_share_last_i,
     output logic        [BANKS-1:0] axi_bank_wdb_gnt_o,
     output wdb_word_t               axi_bank_wdb_data_o,
     input  logic        [BANKS-1:0] bank_axi_rdb_valid_i,
@@ -91,8 +93,6 @@ module chx_axi_port
   logic [BANKS-1:0] rdb_free_valid;
   slot_t [BANKS-1:0] rdb_free_slot;
   logic rd_issue_valid;
-  logic rd_issue_bank;
-  slot_t rd_issue_slot;
   axi_id_t rd_issue_id;
   logic rd_issue_last;
   logic rd_issue_error;
@@ -109,8 +109,6 @@ module chx_axi_port
   slot_t wdb_slot;
   logic wdb_slot_full;
   logic wr_issue_valid;
-  logic unused_wr_issue_bank;
-  slot_t unused_wr_issue_slot;
   axi_id_t unused_wr_issue_id;
   logic unused_wr_issue_last;
   logic unused_wr_issue_error;
@@ -176,8 +174,6 @@ module chx_axi_port
       .op_o          (axi_bank_rd_op_o),
       .op_ready_i    (bank_axi_rd_ready_i),
       .issue_valid_o (rd_issue_valid),
-      .issue_bank_o  (rd_issue_bank),
-      .issue_slot_o  (rd_issue_slot),
       .issue_id_o    (rd_issue_id),
       .issue_last_o  (rd_issue_last),
       .issue_error_o (rd_issue_error),
@@ -190,8 +186,6 @@ module chx_axi_port
       .free_valid_o        (rdb_free_valid),
       .free_slot_o         (rdb_free_slot),
       .alloc_valid_i       (rd_issue_valid),
-      .alloc_bank_i        (rd_issue_bank),
-      .alloc_slot_i        (rd_issue_slot),
       .alloc_id_i          (rd_issue_id),
       .alloc_last_i        (rd_issue_last),
       .alloc_error_i       (rd_issue_error),
@@ -248,6 +242,8 @@ module chx_axi_port
       .slot_pop_i              (wr_issue_valid),
       .bank_axi_wdb_req_i      (bank_axi_wdb_req_i),
       .bank_axi_wdb_slot_i     (bank_axi_wdb_slot_i),
+      .bank_axi_share_first_i  (bank_axi_share_first_i),
+      .bank_axi_share_last_i   (bank_axi_share_last_i),
       .axi_bank_wdb_gnt_o      (axi_bank_wdb_gnt_o),
       .axi_bank_wdb_data_o     (axi_bank_wdb_data_o),
       .pull_request_i          (pull_read_request),
@@ -289,8 +285,6 @@ module chx_axi_port
       .op_o          (axi_bank_wr_op_o),
       .op_ready_i    (bank_axi_wr_ready_i),
       .issue_valid_o (wr_issue_valid),
-      .issue_bank_o  (unused_wr_issue_bank),
-      .issue_slot_o  (unused_wr_issue_slot),
       .issue_id_o    (unused_wr_issue_id),
       .issue_last_o  (unused_wr_issue_last),
       .issue_error_o (unused_wr_issue_error),
@@ -329,8 +323,6 @@ module chx_axi_port
   logic unused_port;
   assign unused_port = ^{
           unused_rd_queued,
-          unused_wr_issue_bank,
-          unused_wr_issue_slot,
           unused_wr_issue_id,
           unused_wr_issue_last,
           unused_wr_issue_error,

@@ -11,8 +11,6 @@ module chx_axi_rdb
     output logic       [BANKS-1:0] free_valid_o,
     output slot_t      [BANKS-1:0] free_slot_o,
     input  logic                   alloc_valid_i,
-    input  logic                   alloc_bank_i,
-    input  slot_t                  alloc_slot_i,
     input  axi_id_t                alloc_id_i,
     input  logic                   alloc_last_i,
     input  logic                   alloc_error_i,
@@ -31,9 +29,6 @@ module chx_axi_rdb
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
   localparam logic [OutputCountWidth-1:0] OutputCredits = OutputCountWidth'(OutputDepth);
 
-  // Keep two groups or more, so a small pool still has a group index
-  localparam int unsigned SelectGroupSize = (ENTRIES >= 16) ? 8 : 2;
-
   typedef logic [IndexWidth-1:0] rdb_index_t;
 
   // Slot state
@@ -50,7 +45,8 @@ module chx_axi_rdb
   axi_id_t id_q[ENTRIES];
   logic [ENTRIES-1:0] last_q;
   logic [ENTRIES-1:0] bank_q;
-  rdb_index_t alloc_index;
+  logic offer_valid_q;
+  rdb_index_t offer_index_q;
 
   // Ordering and selection
   logic [ENTRIES-1:0] head;
@@ -84,8 +80,6 @@ module chx_axi_rdb
   logic output_push_ready;
   logic [OutputCountWidth-1:0] output_count;
 
-  assign alloc_index = rdb_index_t'(alloc_slot_i);
-
   // Pick one head whose data is here, round robin from above the last winner. A slot leaves
   // present_q as it is selected, so the held heads need no pop decode. The head that the last
   // pop uncovered is taken only when no held head is ready, to keep the successor compare off
@@ -94,9 +88,8 @@ module chx_axi_rdb
   assign successor_eligible = present_q & head_next;
   assign credit_ok = (output_count + OutputCountWidth'(load_valid_q)) < OutputCredits;
 
-  chx_axi_first_free #(
-      .N    (ENTRIES),
-      .GROUP(SelectGroupSize)
+  chx_find_first #(
+      .N(ENTRIES)
   ) u_masked_first (
       .in_i    (held_eligible & priority_mask_q),
       .found_o (masked_found),
@@ -104,9 +97,8 @@ module chx_axi_rdb
       .onehot_o(masked_onehot)
   );
 
-  chx_axi_first_free #(
-      .N    (ENTRIES),
-      .GROUP(SelectGroupSize)
+  chx_find_first #(
+      .N(ENTRIES)
   ) u_held_first (
       .in_i    (held_eligible),
       .found_o (held_found),
@@ -146,7 +138,7 @@ module chx_axi_rdb
       .rst_ni           (rst_ni),
       .append_valid_i   (alloc_valid_i),
       .append_id_i      (IdWidth'(alloc_id_i)),
-      .append_entry_i   (alloc_index),
+      .append_entry_i   (offer_index_q),
       .pop_valid_i      (select_fire),
       .pop_entry_i      (select_index),
       .head_o           (head),
@@ -154,18 +146,6 @@ module chx_axi_rdb
       .head_next_o      (head_next),
       .head_next_entry_o(successor_index)
   );
-
-  // Free slot offer
-  logic offer_valid_q;
-  rdb_index_t offer_index_q;
-  logic [ENTRIES-1:0] offer_onehot_q;
-  logic [ENTRIES-1:0] free_after_alloc;
-  logic keep_found;
-  rdb_index_t keep_index;
-  logic [ENTRIES-1:0] keep_onehot;
-  logic next_found;
-  rdb_index_t next_index;
-  logic [ENTRIES-1:0] next_onehot;
 
   // Keep only the reads of before the drain; the mask is ready before the allocation arrives
   assign old_mask = drain_active_i ? old_q : '1;
@@ -181,10 +161,10 @@ module chx_axi_rdb
       free_d[load_index_q] = 1'b1;
     end
     if (alloc_valid_i) begin
-      free_d[alloc_index] = 1'b0;
-      present_d[alloc_index] = alloc_error_i;
-      error_d[alloc_index] = alloc_error_i;
-      pending_d[alloc_index] = !alloc_error_i;
+      free_d[offer_index_q] = 1'b0;
+      present_d[offer_index_q] = alloc_error_i;
+      error_d[offer_index_q] = alloc_error_i;
+      pending_d[offer_index_q] = !alloc_error_i;
     end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (bank_axi_rdb_valid_i[bank]) begin
@@ -211,55 +191,30 @@ module chx_axi_rdb
     end
   end
 
-  // Offer a registered free slot of the pool to both banks. The successors with and without an
-  // allocation are both found from the flops, so the late allocation only picks between them.
-  // A slot freed now is offered a cycle later.
-  assign free_after_alloc = free_q & ~offer_onehot_q;
-
-  chx_axi_first_free #(
-      .N    (ENTRIES),
-      .GROUP(SelectGroupSize)
-  ) u_keep_first (
-      .in_i    (free_q),
-      .found_o (keep_found),
-      .index_o (keep_index),
-      .onehot_o(keep_onehot)
+  // Offer a registered free slot of the pool to both banks
+  chx_axi_offer #(
+      .N(ENTRIES)
+  ) u_offer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .free_i (free_q),
+      .take_i (alloc_valid_i),
+      .valid_o(offer_valid_q),
+      .index_o(offer_index_q)
   );
-
-  chx_axi_first_free #(
-      .N    (ENTRIES),
-      .GROUP(SelectGroupSize)
-  ) u_next_first (
-      .in_i    (free_after_alloc),
-      .found_o (next_found),
-      .index_o (next_index),
-      .onehot_o(next_onehot)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_valid_q  <= 1'b0;
-      offer_index_q  <= '0;
-      offer_onehot_q <= '0;
-    end else if (alloc_valid_i) begin
-      offer_valid_q  <= next_found;
-      offer_index_q  <= next_index;
-      offer_onehot_q <= next_onehot;
-    end else begin
-      offer_valid_q  <= keep_found;
-      offer_index_q  <= keep_index;
-      offer_onehot_q <= keep_onehot;
-    end
-  end
 
   assign free_valid_o = {BANKS{offer_valid_q}};
-  assign free_slot_o = {BANKS{slot_t'(offer_index_q)}};
+  assign free_slot_o  = {BANKS{slot_t'(offer_index_q)}};
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
-      id_q[alloc_index]   <= alloc_id_i;
-      last_q[alloc_index] <= alloc_last_i;
-      bank_q[alloc_index] <= alloc_bank_i;
+      id_q[offer_index_q]   <= alloc_id_i;
+      last_q[offer_index_q] <= alloc_last_i;
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (bank_axi_rdb_valid_i[bank]) begin
+        bank_q[rdb_index_t'(bank_axi_rdb_i[bank].slot)] <= 1'(bank);
+      end
     end
   end
 

@@ -26,8 +26,6 @@ module chx_axi_split
     output line_op_t    [     BANKS-1:0] op_o,
     input  logic        [     BANKS-1:0] op_ready_i,
     output logic                         issue_valid_o,
-    output logic                         issue_bank_o,
-    output slot_t                        issue_slot_o,
     output axi_id_t                      issue_id_o,
     output logic                         issue_last_o,
     output logic                         issue_error_o,
@@ -35,6 +33,50 @@ module chx_axi_split
 );
 
   localparam int unsigned WrapWidth = 4;
+  localparam int unsigned CompareWidth = 1 << $clog2(LINE_ADDR_W);
+  localparam int unsigned ModeWidth = $bits(region_mode_e);
+
+  // Compare in a tree of bit pairs, because synthesis keeps a plain magnitude compare as a chain
+  // (about 1 ns over a line address)
+  function automatic logic at_least(input line_addr_t value, input line_addr_t bound);
+    logic [CompareWidth-1:0] greater;
+    logic [CompareWidth-1:0] equal;
+    greater = CompareWidth'(value) & ~CompareWidth'(bound);
+    equal   = ~(CompareWidth'(value) ^ CompareWidth'(bound));
+    for (int unsigned pairs = CompareWidth / 2; pairs > 0; pairs = pairs / 2) begin
+      for (int unsigned pair = 0; pair < pairs; pair++) begin
+        greater[pair] = greater[2*pair+1] || (equal[2*pair+1] && greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] && equal[2*pair];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
+  // Take the mode of the lowest-numbered valid region that holds the line. The lower matches are
+  // found by a prefix OR in log depth, as in chx_find_first.
+  function automatic region_mode_e region_mode(input region_t [REGIONS-1:0] regions,
+                                               input region_mode_e default_mode,
+                                               input line_addr_t line);
+    logic [  REGIONS-1:0] match;
+    logic [  REGIONS-1:0] lower;
+    logic [ModeWidth-1:0] mode;
+    for (int unsigned region = 0; region < REGIONS; region++) begin
+      match[region] = regions[region].valid && at_least(line, regions[region].base) &&
+          at_least(regions[region].limit, line);
+    end
+    lower = match;
+    for (int unsigned span = 1; span < REGIONS; span = span * 2) begin
+      for (int unsigned region = REGIONS - 1; region >= span; region--) begin
+        lower[region] = lower[region] || lower[region-span];
+      end
+    end
+    lower = lower << 1;
+    mode  = (match == '0) ? default_mode : '0;
+    for (int unsigned region = 0; region < REGIONS; region++) begin
+      mode = mode | ((match[region] && !lower[region]) ? regions[region].mode : '0);
+    end
+    return region_mode_e'(mode);
+  endfunction
 
   typedef struct packed {
     axi_id_t id;
@@ -63,8 +105,14 @@ module chx_axi_split
   line_addr_t line_next;
   logic [WrapWidth-1:0] wrap_low;
 
-  region_mode_e current_mode;
+  region_mode_e mode_q;
+  line_addr_t step_line;
+  region_mode_e queue_mode;
+  region_mode_e input_mode;
+  region_mode_e load_mode;
+  region_mode_e step_mode;
   logic current_drain_hit;
+  logic refresh_q;
   logic current_stalled;
   logic issue;
   line_op_t current_op;
@@ -147,22 +195,42 @@ module chx_axi_split
     end
   end
 
-  // Look up the mode and the drain ranges
+  // Look up the mode of the line that the burst register holds next, so no lookup lies between
+  // the register and the banks. The configuration changes only while the lines in the drain
+  // ranges are stalled, so a stalled line is looked up again until a cycle after its stall.
   assign current_bank = line_bank(current_q.line);
-
-  chx_axi_region u_region (
-      .cfg_i        (cfg_i),
-      .line_i       (current_q.line),
-      .drain_range_i(drain_range_i),
-      .mode_o       (current_mode),
-      .drain_hit_o  (current_drain_hit)
+  assign current_drain_hit = in_range(
+      current_q.line, drain_range_i[0]
+  ) || in_range(
+      current_q.line, drain_range_i[1]
   );
+  assign current_stalled = refresh_q || (drain_active_i && current_drain_hit);
+  assign step_line = refresh_q ? current_q.line : line_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refresh_q <= 1'b0;
+    end else begin
+      refresh_q <= drain_active_i && current_drain_hit;
+    end
+  end
+
+  assign queue_mode = region_mode(cfg_i.regions, cfg_i.default_mode, queue_head.line);
+  assign input_mode = region_mode(cfg_i.regions, cfg_i.default_mode, burst_in.line);
+  assign step_mode  = region_mode(cfg_i.regions, cfg_i.default_mode, step_line);
+
+  // Choose with the late issue last, as for the burst register
+  assign load_mode  = (BYPASS && !queue_valid) ? input_mode : queue_mode;
+  always_ff @(posedge clk_i) begin
+    mode_q <= issue ? (current_last ? load_mode : step_mode) :
+        (!current_valid_q ? load_mode : (refresh_q ? step_mode : mode_q));
+  end
 
   assign current_op = '{
           is_write: IS_WRITE,
           slot: slot_i[current_bank],
           line: current_q.line,
-          mode: current_mode,
+          mode: mode_q,
           full_strobe: IS_WRITE && full_strobe_i
       };
 
@@ -170,7 +238,6 @@ module chx_axi_split
   // never reach a bank, so they neither wait for the hold register nor for a drain.
   assign hold_bank = line_bank(hold_q.line);
   assign hold_free = !hold_valid_q || op_ready_i[hold_bank];
-  assign current_stalled = drain_active_i && current_drain_hit;
   assign issue = current_valid_q && slot_valid_i[current_bank] &&
       (current_q.error || (hold_free && !current_stalled));
 
@@ -201,14 +268,12 @@ module chx_axi_split
 
   // Issue report
   assign issue_valid_o = issue;
-  assign issue_bank_o = current_bank;
-  assign issue_slot_o = slot_i[current_bank];
   assign issue_id_o = current_q.id;
   assign issue_last_o = current_last;
   assign issue_error_o = current_q.error;
 
   // Every burst finds room, because the ports admit no more than DEPTH
-  logic unused_push_ready;
-  assign unused_push_ready = queue_push_ready;
+  logic unused_split;
+  assign unused_split = ^{queue_push_ready, cfg_i.discard_enable, cfg_i.clean_policy};
 
 endmodule

@@ -25,6 +25,8 @@ module chx_axi_wdb
     input  logic                                        slot_pop_i,
     input  logic      [      BANKS-1:0]                 bank_axi_wdb_req_i,
     input  slot_t     [      BANKS-1:0]                 bank_axi_wdb_slot_i,
+    input  logic      [      BANKS-1:0]                 bank_axi_share_first_i,
+    input  logic      [      BANKS-1:0]                 bank_axi_share_last_i,
     output logic      [      BANKS-1:0]                 axi_bank_wdb_gnt_o,
     output wdb_word_t                                   axi_bank_wdb_data_o,
     input  logic                                        pull_request_i,
@@ -41,10 +43,6 @@ module chx_axi_wdb
     input  logic                                        drain_active_i,
     output logic                                        idle_o
 );
-
-  localparam int unsigned PullSharePeriod = 16;
-  localparam int unsigned ShareWidth = $clog2(PullSharePeriod);
-  localparam logic [ShareWidth-1:0] ShareLast = ShareWidth'(PullSharePeriod - 1);
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [$clog2(WDB_ENTRIES)-1:0] wdb_slot_t;
@@ -82,25 +80,12 @@ module chx_axi_wdb
   entry_t slot_entry_q[WDB_ENTRIES];
   logic free_found;
   wdb_slot_t free_slot;
-  logic [WDB_ENTRIES-1:0] free_onehot;
-  logic [WDB_ENTRIES-1:0] free_after_store;
-  logic keep_found;
-  wdb_slot_t keep_slot;
-  logic [WDB_ENTRIES-1:0] keep_onehot;
-  logic next_found;
-  wdb_slot_t next_slot;
-  logic [WDB_ENTRIES-1:0] next_onehot;
   slot_ref_t slot_in;
   slot_ref_t slot_head;
   logic slot_push_ready;
   logic [$clog2(WDB_ENTRIES+1)-1:0] unused_slot_count;
 
   // Read port
-  logic [BANKS-1:0] bank_grant;
-  logic bank_grant_valid;
-  logic bank_grant_index;
-  logic [ShareWidth-1:0] share_q;
-  logic pull_turn;
   logic read_valid;
   wdb_slot_t read_slot;
 
@@ -145,43 +130,17 @@ module chx_axi_wdb
   assign w_done_valid_o = burst_pop;
   assign w_done_entry_o = burst_head.entry;
 
-  // Offer a registered free slot to the next stored beat. Both successors are found from the
-  // flops, so a store only picks between them; a slot freed now is offered a cycle later.
-  assign free_after_store = free_q & ~free_onehot;
-
-  chx_axi_first_free #(
+  // Offer a registered free slot to the next stored beat
+  chx_axi_offer #(
       .N(WDB_ENTRIES)
-  ) u_keep_first (
-      .in_i    (free_q),
-      .found_o (keep_found),
-      .index_o (keep_slot),
-      .onehot_o(keep_onehot)
+  ) u_offer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .free_i (free_q),
+      .take_i (w_store),
+      .valid_o(free_found),
+      .index_o(free_slot)
   );
-
-  chx_axi_first_free #(
-      .N(WDB_ENTRIES)
-  ) u_next_first (
-      .in_i    (free_after_store),
-      .found_o (next_found),
-      .index_o (next_slot),
-      .onehot_o(next_onehot)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_found  <= 1'b0;
-      free_slot   <= '0;
-      free_onehot <= '0;
-    end else if (w_store) begin
-      free_found  <= next_found;
-      free_slot   <= next_slot;
-      free_onehot <= next_onehot;
-    end else begin
-      free_found  <= keep_found;
-      free_slot   <= keep_slot;
-      free_onehot <= keep_onehot;
-    end
-  end
 
   // Stored beats in order, for the write split
   assign slot_in = '{slot: free_slot, full: &axi_w_i.strb};
@@ -210,36 +169,22 @@ module chx_axi_wdb
     end
   end
 
-  // Grant the read port to one bank in turn. The pull takes it when no bank asks,
-  // and after it has lost PullSharePeriod - 1 contended cycles it wins the next.
-  chx_rr_arb #(
-      .N(BANKS)
-  ) u_bank_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (bank_axi_wdb_req_i),
-      .advance_i    (!pull_turn),
-      .grant_o      (bank_grant),
-      .grant_valid_o(bank_grant_valid),
-      .grant_index_o(bank_grant_index)
+  // Read port
+  chx_axi_wdb_arb u_arb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_i),
+      .bank_request_i    (bank_axi_wdb_req_i),
+      .bank_share_first_i(bank_axi_share_first_i),
+      .bank_share_last_i (bank_axi_share_last_i),
+      .pull_request_i    (pull_request_i),
+      .bank_grant_o      (axi_bank_wdb_gnt_o),
+      .pull_grant_o      (pull_grant_o)
   );
 
-  assign pull_turn = pull_request_i && (!bank_grant_valid || (share_q == ShareLast));
-  assign pull_grant_o = pull_turn;
-  assign axi_bank_wdb_gnt_o = (pull_turn || !enable_i) ? '0 : bank_grant;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      share_q <= '0;
-    end else if (pull_turn || !pull_request_i) begin
-      share_q <= '0;
-    end else if (bank_grant_valid) begin
-      share_q <= share_q + 1'b1;
-    end
-  end
-
-  assign read_valid = pull_turn || (enable_i && bank_grant_valid);
-  assign read_slot = wdb_slot_t'(pull_turn ? pull_slot_i : bank_axi_wdb_slot_i[bank_grant_index]);
+  assign read_valid = pull_grant_o || (axi_bank_wdb_gnt_o != '0);
+  assign read_slot = wdb_slot_t'(pull_grant_o ? pull_slot_i :
+      bank_axi_wdb_slot_i[axi_bank_wdb_gnt_o[1]]);
 
   assign word_in = '{strb: axi_w_i.strb, data: axi_w_i.data};
 

@@ -5,10 +5,10 @@ rtl/chx_axi_order_list.sv
 rtl/chx_axi_port.sv
 rtl/chx_axi_pull.sv
 rtl/chx_axi_rdb.sv
-rtl/chx_axi_region.sv
 rtl/chx_axi_split.sv
-rtl/chx_axi_first_free.sv
+rtl/chx_axi_offer.sv
 rtl/chx_axi_wdb.sv
+rtl/chx_axi_wdb_arb.sv
 rtl/chx_ctrl.sv
 rtl/chx_ctrl_drain.sv
 rtl/chx_ctrl_regs.sv

@@ -229,6 +229,8 @@ module chx_dcoh
       .bank_axi_wr_ready_i      (bank_axi_wr_ready),
       .bank_axi_wdb_req_i       (bank_axi_wdb_req),
       .bank_axi_wdb_slot_i      (bank_axi_wdb_slot),
+      .bank_axi_share_first_i   ('0),
+      .bank_axi_share_last_i    ('0),
       .axi_bank_wdb_gnt_o       (axi_bank_wdb_gnt),
       .axi_bank_wdb_data_o      (axi_bank_wdb_data),
       .bank_axi_rdb_valid_i     (bank_axi_rdb_valid),

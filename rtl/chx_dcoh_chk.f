@@ -6,6 +6,7 @@ rtl/chk/chx_axi_pull_chk.sv
 rtl/chk/chx_axi_rdb_chk.sv
 rtl/chk/chx_axi_split_chk.sv
 rtl/chk/chx_axi_wdb_chk.sv
+rtl/chk/chx_axi_wdb_arb_chk.sv
 rtl/chk/chx_ctrl_chk.sv
 rtl/chk/chx_ctrl_walk_chk.sv
 rtl/chk/chx_data_array_chk.sv

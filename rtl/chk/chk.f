@@ -9,6 +9,7 @@ rtl/chk/chx_axi_order_list_chk.sv
 rtl/chk/chx_axi_split_chk.sv
 rtl/chk/chx_axi_rdb_chk.sv
 rtl/chk/chx_axi_wdb_chk.sv
+rtl/chk/chx_axi_wdb_arb_chk.sv
 rtl/chk/chx_axi_pull_chk.sv
 rtl/chk/chx_axi_bresp_chk.sv
 rtl/chk/chx_axi_port_chk.sv

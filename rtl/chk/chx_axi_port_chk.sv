@@ -5,42 +5,43 @@ module chx_axi_port_chk
 #(
     localparam int unsigned ReadCountWidth = $clog2(AXI_RD_OUTSTANDING + 1)
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           running_q,
-    input logic      [ReadCountWidth-1:0] read_count_q,
-    input logic                           axi_aw_valid_i,
-    input logic                           axi_aw_ready_o,
-    input logic                           axi_w_valid_i,
-    input logic                           axi_w_ready_o,
-    input logic                           axi_b_valid_o,
-    input logic                           axi_b_ready_i,
-    input axi_b_t                         axi_b_o,
-    input logic                           axi_ar_valid_i,
-    input logic                           axi_ar_ready_o,
-    input axi_ax_t                        axi_ar_i,
-    input logic                           axi_r_valid_o,
-    input logic                           axi_r_ready_i,
-    input axi_r_t                         axi_r_o,
-    input logic                           ctl_axi_drain_active_i,
-    input logic                           axi_ctl_idle_o,
-    input logic      [         BANKS-1:0] axi_bank_rd_valid_o,
-    input line_op_t  [         BANKS-1:0] axi_bank_rd_op_o,
-    input logic      [         BANKS-1:0] bank_axi_rd_ready_i,
-    input logic      [         BANKS-1:0] axi_bank_wr_valid_o,
-    input line_op_t  [         BANKS-1:0] axi_bank_wr_op_o,
-    input logic      [         BANKS-1:0] bank_axi_wr_ready_i,
-    input logic      [         BANKS-1:0] bank_axi_wdb_req_i,
-    input logic      [         BANKS-1:0] axi_bank_wdb_gnt_o,
-    input logic      [         BANKS-1:0] bank_axi_rdb_valid_i,
-    input logic      [         BANKS-1:0] bank_axi_wr_done_valid_i,
-    input logic                           trk_axi_pull_valid_i,
-    input wr_pull_t                       trk_axi_pull_i,
-    input logic                           axi_trk_pull_ready_o,
-    input logic                           axi_trk_pull_done_valid_o,
-    input logic                           axi_hif_data_valid_o,
-    input d2h_data_t                      axi_hif_data_o,
-    input logic                           hif_axi_data_ready_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            running_q,
+    input logic       [ReadCountWidth-1:0] read_count_q,
+    input logic                            axi_aw_valid_i,
+    input logic                            axi_aw_ready_o,
+    input logic                            axi_w_valid_i,
+    input logic                            axi_w_ready_o,
+    input logic                            axi_b_valid_o,
+    input logic                            axi_b_ready_i,
+    input axi_b_t                          axi_b_o,
+    input logic                            axi_ar_valid_i,
+    input logic                            axi_ar_ready_o,
+    input axi_ax_t                         axi_ar_i,
+    input logic                            axi_r_valid_o,
+    input logic                            axi_r_ready_i,
+    input axi_r_t                          axi_r_o,
+    input logic                            ctl_axi_drain_active_i,
+    input logic                            axi_ctl_idle_o,
+    input logic       [         BANKS-1:0] axi_bank_rd_valid_o,
+    input line_op_t   [         BANKS-1:0] axi_bank_rd_op_o,
+    input logic       [         BANKS-1:0] bank_axi_rd_ready_i,
+    input logic       [         BANKS-1:0] axi_bank_wr_valid_o,
+    input line_op_t   [         BANKS-1:0] axi_bank_wr_op_o,
+    input logic       [         BANKS-1:0] bank_axi_wr_ready_i,
+    input logic       [         BANKS-1:0] bank_axi_wdb_req_i,
+    input logic       [         BANKS-1:0] axi_bank_wdb_gnt_o,
+    input logic       [         BANKS-1:0] bank_axi_rdb_valid_i,
+    input rdb_write_t [         BANKS-1:0] bank_axi_rdb_i,
+    input logic       [         BANKS-1:0] bank_axi_wr_done_valid_i,
+    input logic                            trk_axi_pull_valid_i,
+    input wr_pull_t                        trk_axi_pull_i,
+    input logic                            axi_trk_pull_ready_o,
+    input logic                            axi_trk_pull_done_valid_o,
+    input logic                            axi_hif_data_valid_o,
+    input d2h_data_t                       axi_hif_data_o,
+    input logic                            hif_axi_data_ready_i
 );
 
   localparam logic [ReadCountWidth-1:0] ReadLimit = ReadCountWidth'(AXI_RD_OUTSTANDING);
@@ -60,6 +61,38 @@ module chx_axi_port_chk
       axi_trk_pull_done_valid_o || axi_hif_data_valid_o));
   c_reset_released :
   cover property (disable iff (1'b0) !rst_ni ##1 rst_ni);
+
+  // Record the bank that took each read slot, until it fills the slot
+  logic [RDB_ENTRIES-1:0] slot_out_q;
+  logic [RDB_ENTRIES-1:0] slot_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_out_q  <= '0;
+      slot_bank_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (bank_axi_rdb_valid_i[bank]) begin
+          slot_out_q[bank_axi_rdb_i[bank].slot] <= 1'b0;
+        end
+        if (axi_bank_rd_valid_o[bank] && bank_axi_rd_ready_i[bank]) begin
+          slot_out_q[axi_bank_rd_op_o[bank].slot]  <= 1'b1;
+          slot_bank_q[axi_bank_rd_op_o[bank].slot] <= 1'(bank);
+        end
+      end
+    end
+  end
+
+  // A bank fills only a read slot that it took
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_fill
+    a_fill_taken :
+    assert property (bank_axi_rdb_valid_i[bank] |-> slot_out_q[bank_axi_rdb_i[bank].slot] &&
+                     (slot_bank_q[bank_axi_rdb_i[bank].slot] == 1'(bank)));
+  end
+
+  // One bank can hold most of the read slot pool
+  c_bank_over_half :
+  cover property ($countones(slot_out_q & ~slot_bank_q) > RDB_ENTRIES / 2);
 
   // Controls known
   a_controls_known :
@@ -250,6 +283,7 @@ bind chx_axi_port chx_axi_port_chk u_chx_axi_port_chk (
     .bank_axi_wdb_req_i       (bank_axi_wdb_req_i),
     .axi_bank_wdb_gnt_o       (axi_bank_wdb_gnt_o),
     .bank_axi_rdb_valid_i     (bank_axi_rdb_valid_i),
+    .bank_axi_rdb_i           (bank_axi_rdb_i),
     .bank_axi_wr_done_valid_i (bank_axi_wr_done_valid_i),
     .trk_axi_pull_valid_i     (trk_axi_pull_valid_i),
     .trk_axi_pull_i           (trk_axi_pull_i),

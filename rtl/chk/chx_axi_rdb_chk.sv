@@ -18,7 +18,6 @@ module chx_axi_rdb_chk
     input logic       [   ENTRIES-1:0] pending_q,
     input logic       [   ENTRIES-1:0] old_q,
     input logic       [   ENTRIES-1:0] head,
-    input logic       [   ENTRIES-1:0] bank_q,
     input logic                        select_fire,
     input logic       [IndexWidth-1:0] select_index,
     input logic                        load_valid_q,
@@ -134,8 +133,6 @@ module chx_axi_rdb_chk
   // Allocation takes a free slot
   a_alloc_free :
   assert property (alloc_valid_i |-> free_q[alloc_index]);
-  c_bank_over_half :
-  cover property ($countones(pending_q & ~bank_q) > ENTRIES / 2);
 
   // The registered offer is a free slot, and its one-hot form agrees
   a_offer_free :
@@ -148,8 +145,7 @@ module chx_axi_rdb_chk
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     a_fill_pending :
     assert property (bank_axi_rdb_valid_i[bank] |->
-                     pending_q[IndexWidth'(bank_axi_rdb_i[bank].slot)] &&
-                     (bank_q[IndexWidth'(bank_axi_rdb_i[bank].slot)] == 1'(bank)));
+                     pending_q[IndexWidth'(bank_axi_rdb_i[bank].slot)]);
     c_fill_error :
     cover property (bank_axi_rdb_valid_i[bank] && bank_axi_rdb_i[bank].error);
   end
@@ -206,7 +202,7 @@ bind chx_axi_rdb chx_axi_rdb_chk #(
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .alloc_valid_i       (alloc_valid_i),
-    .alloc_index         (alloc_index),
+    .alloc_index         (offer_index_q),
     .bank_axi_rdb_valid_i(bank_axi_rdb_valid_i),
     .bank_axi_rdb_i      (bank_axi_rdb_i),
     .free_q              (free_q),
@@ -214,7 +210,6 @@ bind chx_axi_rdb chx_axi_rdb_chk #(
     .pending_q           (pending_q),
     .old_q               (old_q),
     .head                (head),
-    .bank_q              (bank_q),
     .select_fire         (select_fire),
     .select_index        (select_index),
     .load_valid_q        (load_valid_q),
@@ -223,7 +218,7 @@ bind chx_axi_rdb chx_axi_rdb_chk #(
     .free_valid_o        (free_valid_o),
     .offer_valid_q       (offer_valid_q),
     .offer_index_q       (offer_index_q),
-    .offer_onehot_q      (offer_onehot_q),
+    .offer_onehot_q      (u_offer.onehot_q),
     .alloc_id_i          (alloc_id_i),
     .alloc_last_i        (alloc_last_i),
     .alloc_error_i       (alloc_error_i),

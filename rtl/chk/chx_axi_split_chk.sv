@@ -87,8 +87,21 @@ module chx_axi_split_chk
     end
   end
 
-  // Count the cycles without an issue in which every bank has a slot and none holds back a line
-  assign path_cycle = slot_valid_i == '1 && (op_valid_o & ~op_ready_i) == '0 && !drain_active_i;
+  // Count the cycles without an issue in which every bank has a slot, none holds back a line and
+  // no drain was active in this cycle or the one before, since a line stalled by a drain waits
+  // one cycle more to take its mode again
+  logic drain_q;
+
+  assign path_cycle = slot_valid_i == '1 && (op_valid_o & ~op_ready_i) == '0 && !drain_active_i &&
+      !drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= drain_active_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -3,7 +3,6 @@
 module chx_axi_wdb_chk
   import chx_pkg::*;
 #(
-    parameter  int unsigned SHARE_WIDTH = 4,
     localparam int unsigned DoneSources = BANKS + 1,
     localparam int unsigned SlotWidth   = $clog2(WDB_ENTRIES)
 ) (
@@ -24,11 +23,7 @@ module chx_axi_wdb_chk
     input logic  [WDB_ENTRIES-1:0]                pending_q,
     input logic  [WDB_ENTRIES-1:0]                old_q,
     input logic  [DoneSources-1:0]                done_valid,
-    input logic  [DoneSources-1:0][SlotWidth-1:0] done_slot,
-    input logic                                   pull_request_i,
-    input logic                                   pull_turn,
-    input logic                                   bank_grant_valid,
-    input logic  [SHARE_WIDTH-1:0]                share_q
+    input logic  [DoneSources-1:0][SlotWidth-1:0] done_slot
 );
 
   default clocking @(posedge clk_i);
@@ -80,17 +75,9 @@ module chx_axi_wdb_chk
   c_old :
   cover property (old_q != '0 && pending_q != old_q);
 
-  // The pull wins a contended read port once in its share period
-  a_pull_share :
-  assert property (pull_request_i && bank_grant_valid && share_q == '1 |-> pull_turn);
-  c_pull_share :
-  cover property (pull_turn && bank_grant_valid);
-
 endmodule
 
-bind chx_axi_wdb chx_axi_wdb_chk #(
-    .SHARE_WIDTH(ShareWidth)
-) u_chx_axi_wdb_chk (
+bind chx_axi_wdb chx_axi_wdb_chk u_chx_axi_wdb_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .aw_valid_i      (aw_valid_i),
@@ -108,9 +95,5 @@ bind chx_axi_wdb chx_axi_wdb_chk #(
     .pending_q       (pending_q),
     .old_q           (old_q),
     .done_valid      (done_valid),
-    .done_slot       (done_slot),
-    .pull_request_i  (pull_request_i),
-    .pull_turn       (pull_turn),
-    .bank_grant_valid(bank_grant_valid),
-    .share_q         (share_q)
+    .done_slot       (done_slot)
 );

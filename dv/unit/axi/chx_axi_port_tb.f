@@ -3,11 +3,11 @@
 -f dv/macros/macros.f
 rtl/chx_pkg.sv
 rtl/chx_axi_order_list.sv
-rtl/chx_axi_region.sv
 rtl/chx_axi_split.sv
 rtl/chx_axi_rdb.sv
-rtl/chx_axi_first_free.sv
+rtl/chx_axi_offer.sv
 rtl/chx_axi_wdb.sv
+rtl/chx_axi_wdb_arb.sv
 rtl/chx_axi_pull.sv
 rtl/chx_axi_bresp.sv
 rtl/chx_axi_port.sv
@@ -15,6 +15,7 @@ rtl/chk/chx_axi_order_list_chk.sv
 rtl/chk/chx_axi_split_chk.sv
 rtl/chk/chx_axi_rdb_chk.sv
 rtl/chk/chx_axi_wdb_chk.sv
+rtl/chk/chx_axi_wdb_arb_chk.sv
 rtl/chk/chx_axi_pull_chk.sv
 rtl/chk/chx_axi_bresp_chk.sv
 rtl/chk/chx_axi_port_chk.sv

@@ -54,6 +54,8 @@ module chx_axi_port_tb;
   logic [BANKS-1:0] wdb_req;
   slot_t [BANKS-1:0] wdb_slot;
   logic [BANKS-1:0] wdb_gnt;
+  logic [BANKS-1:0] share_first;
+  logic [BANKS-1:0] share_last;
   wdb_word_t wdb_data;
   logic [BANKS-1:0] rdb_valid;
   rdb_write_t [BANKS-1:0] rdb;
@@ -98,6 +100,8 @@ module chx_axi_port_tb;
       .bank_axi_wr_ready_i      (bank_wr_ready),
       .bank_axi_wdb_req_i       (wdb_req),
       .bank_axi_wdb_slot_i      (wdb_slot),
+      .bank_axi_share_first_i   (share_first),
+      .bank_axi_share_last_i    (share_last),
       .axi_bank_wdb_gnt_o       (wdb_gnt),
       .axi_bank_wdb_data_o      (wdb_data),
       .bank_axi_rdb_valid_i     (rdb_valid),
@@ -310,6 +314,25 @@ module chx_axi_port_tb;
     assign wdb_slot[bank] = write_style_grant[bank] ? bank_wr_op[bank].slot : reread_slot[bank];
     assign bank_wr_ready[bank] = write_style_grant[bank] ?
         (bank_wr_valid[bank] && wdb_gnt[bank] && write_allow[bank]) : write_random_ready[bank];
+  end
+
+  // Share slots of each bank arbiter, counted while its snoops wait
+  bit [BANKS-1:0] snoop_waiting;
+  int unsigned share_count[BANKS];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_share
+    assign share_first[bank] = snoop_waiting[bank] && (share_count[bank] == BANK_SHARE_PERIOD - 2);
+    assign share_last[bank] = snoop_waiting[bank] && (share_count[bank] == BANK_SHARE_PERIOD - 1);
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        snoop_waiting[bank] <= 1'b0;
+        share_count[bank] <= 0;
+      end else begin
+        if (snoop_waiting[bank]) share_count[bank] <= (share_count[bank] + 1) % BANK_SHARE_PERIOD;
+        if (chance(2)) snoop_waiting[bank] <= chance(60);
+      end
+    end
   end
 
   function automatic bit chance(int unsigned percent);
