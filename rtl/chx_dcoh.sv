@@ -74,6 +74,8 @@ module chx_dcoh
   logic          [     BANKS-1:0] bank_axi_wr_ready;
   logic          [     BANKS-1:0] bank_axi_wdb_req;
   slot_t         [     BANKS-1:0] bank_axi_wdb_slot;
+  logic          [     BANKS-1:0] bank_axi_share_first;
+  logic          [     BANKS-1:0] bank_axi_share_last;
   logic          [     BANKS-1:0] axi_bank_wdb_gnt;
   wdb_word_t                      axi_bank_wdb_data;
   logic          [     BANKS-1:0] bank_axi_rdb_valid;
@@ -229,8 +231,8 @@ module chx_dcoh
       .bank_axi_wr_ready_i      (bank_axi_wr_ready),
       .bank_axi_wdb_req_i       (bank_axi_wdb_req),
       .bank_axi_wdb_slot_i      (bank_axi_wdb_slot),
-      .bank_axi_share_first_i   ('0),
-      .bank_axi_share_last_i    ('0),
+      .bank_axi_share_first_i   (bank_axi_share_first),
+      .bank_axi_share_last_i    (bank_axi_share_last),
       .axi_bank_wdb_gnt_o       (axi_bank_wdb_gnt),
       .axi_bank_wdb_data_o      (axi_bank_wdb_data),
       .bank_axi_rdb_valid_i     (bank_axi_rdb_valid),
@@ -263,6 +265,8 @@ module chx_dcoh
         .bank_axi_wr_ready_o         (bank_axi_wr_ready[bank]),
         .bank_axi_wdb_req_o          (bank_axi_wdb_req[bank]),
         .bank_axi_wdb_slot_o         (bank_axi_wdb_slot[bank]),
+        .bank_axi_share_first_o      (bank_axi_share_first[bank]),
+        .bank_axi_share_last_o       (bank_axi_share_last[bank]),
         .axi_bank_wdb_gnt_i          (axi_bank_wdb_gnt[bank]),
         .axi_bank_wdb_data_i         (axi_bank_wdb_data),
         .bank_axi_rdb_valid_o        (bank_axi_rdb_valid[bank]),

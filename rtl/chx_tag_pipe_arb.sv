@@ -20,6 +20,8 @@ module chx_tag_pipe_arb
     input  logic wdb_grant_i,
     output logic wdb_request_o,
     output logic wdb_for_tracker_o,
+    output logic share_first_o,
+    output logic share_last_o,
     output logic grant_snoop_o,
     output logic grant_tracker_o,
     output logic grant_walk_o,
@@ -106,7 +108,8 @@ module chx_tag_pipe_arb
   // Share slots while snoops wait, slot 18 for tracker work first and slot 19 for new work first.
   // A tracker operation refused the write data buffer port in slot 18 retries in slot 19. A
   // possible merge barred from slot 19 goes first in the next slot 18, but never in two periods
-  // running, so tracker work keeps every other slot 18.
+  // running, so tracker work keeps every other slot 18. It also waits while a tracker operation
+  // refused in slot 18 is still not granted, so that operation is offered again in slot 18.
   assign share_tracker = snoop_waiting_i && ((share_count_q == ShareSlotTracker) ? !deferred_q :
       (share_count_q == ShareSlotNew) && (retry_q || !new_turn_q));
   assign share_new = snoop_waiting_i && ((share_count_q == ShareSlotTracker) ? deferred_q :
@@ -149,6 +152,8 @@ module chx_tag_pipe_arb
   assign wdb_request_o = (pick_granted.tracker && tracker_write_class_i) ||
       (pick_granted.write && write_write_class_i);
   assign wdb_for_tracker_o = pick_granted.tracker;
+  assign share_first_o = snoop_waiting_i && (share_count_q == ShareSlotTracker);
+  assign share_last_o = snoop_waiting_i && (share_count_q == ShareSlotNew);
 
   assign pick = (wdb_request_o && !wdb_grant_i) ? pick_refused : pick_granted;
 
@@ -174,8 +179,8 @@ module chx_tag_pipe_arb
       end
       if (snoop_waiting_i && (share_count_q == ShareSlotNew)) begin
         new_turn_q <= !new_turn_q;
-        deferred_q <= !deferred_q && write_request_i && write_may_merge_i &&
-            (write_turn_q || !read_request_i);
+        deferred_q <= !deferred_q && !(retry_q && !pick.tracker) && write_request_i &&
+            write_may_merge_i && (write_turn_q || !read_request_i);
       end
       if ((share_tracker || share_new) && (pick.walk || pick.read || pick.write)) begin
         walk_turn_q <= !pick.walk;
