@@ -52,6 +52,12 @@ module chx_axi_split
     return greater[0] || equal[0];
   endfunction
 
+  // Check the line against both drain ranges
+  function automatic logic in_drain(input line_addr_t line, input line_range_t [1:0] ranges);
+    return (at_least(line, ranges[0].base) && at_least(ranges[0].limit, line)) ||
+        (at_least(line, ranges[1].base) && at_least(ranges[1].limit, line));
+  endfunction
+
   // Take the mode of the lowest-numbered valid region that holds the line. The lower matches are
   // found by a prefix OR in log depth, as in chx_find_first.
   function automatic region_mode_e region_mode(input region_t [REGIONS-1:0] regions,
@@ -199,11 +205,7 @@ module chx_axi_split
   // the register and the banks. The configuration changes only while the lines in the drain
   // ranges are stalled, so a stalled line is looked up again until a cycle after its stall.
   assign current_bank = line_bank(current_q.line);
-  assign current_drain_hit = in_range(
-      current_q.line, drain_range_i[0]
-  ) || in_range(
-      current_q.line, drain_range_i[1]
-  );
+  assign current_drain_hit = in_drain(current_q.line, drain_range_i);
   assign current_stalled = refresh_q || (drain_active_i && current_drain_hit);
   assign step_line = refresh_q ? current_q.line : line_next;
 
