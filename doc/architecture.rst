@@ -124,11 +124,11 @@ before it meets logic.
      - Step
    * - 0
      -
-     - AR accepted into the AR table
+     - AR accepted into the AR table, region lookup of its first line
    * - 1
      - s1
-     - line split, region lookup, bank arbitration, tag RAM address launched,
-       write data buffer read launched for a write
+     - line split, bank arbitration, tag RAM address launched, write data
+       buffer read launched for a write
    * - 2
      - s2
      - tag RAM read and registered, tracker CAM compare on the line address
@@ -170,7 +170,7 @@ The lines are kept in two halves, one for each bank, and each half has a
 word for every slot (``chx_ram_1r1w``, eight ``fakeregfile_128x64`` macros a
 half). A bank writes its line into its own half at the slot's address, so
 both banks can deliver a line in the same cycle. Each slot records the bank
-it was issued to. Both halves are read at the selected slot whenever any
+that wrote its line. Both halves are read at the selected slot whenever any
 line is present, and the recorded bank picks the line in the next cycle, so
 neither the bank lookup nor the select result drives the read enables.
 
@@ -201,8 +201,7 @@ Write data buffer and B ordering
 
 The write data buffer offers its free slot to the next stored W beat from a
 register in the same way, so the 64-slot search and the W handshake are in
-separate cycles. The searches are done in two levels, of groups of eight and
-within a group.
+separate cycles.
 
 An AW takes its entry of the AW table and joins its ID's list in the cycle
 it is accepted. B is selected round robin among the complete list heads,
@@ -211,6 +210,68 @@ from the entry's state before any allocation in that cycle. The entry whose
 B was selected in the last cycle is already free, which hides it from the
 held heads, and the successor that its pop uncovers is taken only when no
 held head is complete.
+
+Line split and region lookup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each direction has a split that holds the burst being cut into lines in a
+register and issues one line a cycle. The region mode travels with the line in
+a register of its own, which is loaded with the mode of the line that the
+burst register holds next: the next line of the burst, the head of the burst
+queue, or for reads on an idle port the AR itself. The region table is
+therefore never between the burst register and the banks. Each lookup, and
+the check of the current line against the drain ranges, compares in a tree of
+bit pairs, because a plain magnitude compare is kept as a chain by synthesis.
+
+The configuration changes only while the lines in the drain ranges are
+stalled (see :doc:`interface`, "Region modes"). A stalled line is looked up
+again in every cycle of its stall and in the cycle after it, and it does not
+issue in that last cycle, so it leaves with the mode that the new
+configuration gives. This costs one cycle for each line stalled by a drain.
+
+Write data buffer read port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write data buffer has one read port, which serves both banks and the
+uncached write pull. A bank asks for it (``bank_axi_wdb_req_o``) when the
+operation it picks in the cycle is write-class: a new write, a replay of a
+write, or the fill of a write miss, which merges the write into the line. The
+bank also tells the port whether the cycle is its share slot 18 or 19 while
+snoops wait (``bank_axi_share_first_o``, ``bank_axi_share_last_o``). These are
+the same terms the bank arbiter uses, and neither they nor the request depend
+on the grant, so the port answers in the same cycle. A bank request in a share
+slot is a share request. The port grants, in this order:
+
+1. a share request,
+2. the pull, when no bank asks or when it has lost 15 cycles to the banks
+   since it last won or started asking,
+3. the bank requests that are not share requests, in turn,
+4. the pull.
+
+When both banks make share requests in one cycle, a bit kept for their pair
+of slots (18 and 18, 18 and 19, 19 and 18, 19 and 19) picks the winner and is
+flipped, so the loser wins the next conflict of the same pair. Without snoops
+waiting the banks take turns, and the pull gets every cycle that no bank
+wants and one contended cycle in 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Granted
+   * - a bank, in its slot 18
+     - after at most two refusals in a row of that bank's slot 18 requests
+   * - a bank, in its slot 19
+     - after at most two refusals in a row of that bank's slot 19 requests
+   * - the pull
+     - within 20 cycles of asking
+
+Only the other bank's share request can refuse a share request. The pull's
+figure holds because any 5 consecutive cycles contain at most 4 share
+requests. A bank offers a tracker operation that the port refused in slot 18
+again in its next slot 18 (see "Bank arbitration"), so the figures bound the
+operation as well as the slot. The formal proof of ``chx_axi_wdb_arb`` gives
+the figures, and the proof of ``chx_axi_wdb_share`` joins the port to a bank.
 
 Tag and state pipeline
 ----------------------
@@ -259,11 +320,12 @@ does so in at most every other period, so tracker work keeps the other slots
 
 A bank asks for the write data buffer port only when its own pick is
 write-class, which during a storm happens only in the share slots and in
-cycles whose head snoop is held. The port's round robin then gives a stormed
-bank the grant ahead of the other bank unless it won the cycle before or the
-uncached write pull takes its turn. A tracker operation refused the port in
-slot 18 is retried first in slot 19 of the same period, where neither can
-refuse it again. The formal proof of ``chx_tag_pipe_arb``
+cycles whose head snoop is held. The port grants a request made in slot 18 or
+19 ahead of the pull and of the other bank's requests outside its share slots
+(see "Write data buffer read port"). A tracker operation refused the port in
+slot 18 is retried first in slot 19 of the same period. While it is still
+not granted, no write is deferred into the next slot 18, so the operation is
+offered there again. The formal proof of ``chx_tag_pipe_arb``
 gives these bounds, counted in cycles in which a snoop waits:
 
 .. list-table::
@@ -278,6 +340,14 @@ gives these bounds, counted in cycles in which a snoop waits:
      - 7 periods, 160 cycles
    * - tracker operation (same condition)
      - 2 periods, 60 cycles
+
+The port does not grant every share request, because the two banks' share
+slots can meet. With the port's arbiter in place of that condition (the proof
+of ``chx_axi_wdb_share``, with a free second bank and a free pull), a tracker
+operation, a replay that may merge included, is granted within 4 periods. New
+operations have no proved figure with the port in place, because a tracker
+operation refused in slot 18 takes slot 19 even in the periods that give slot
+19 to new operations.
 
 The completion bound of :doc:`interface` ("Access completion bound") is
 built on these figures. A line of an access reaches its bank after the older
