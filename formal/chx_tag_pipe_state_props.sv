@@ -93,6 +93,23 @@ module chx_tag_pipe_state_props
       .write_plru_i (plru_write)
   );
 
+  // Operation in resolve as the bank carries it
+  bank_op_t op;
+
+  always_comb begin
+    op = '0;
+    op.read = op_read_i;
+    op.write = op_write_i;
+    op.snoop = op_snoop_i;
+    op.tracker = op_tracker_i;
+    op.walk = op_walk_i;
+    op.new_op = new_op_i;
+    op.token_idx = token_idx_i;
+    op.snoop_op = snoop_op_i;
+    op.tracker_op = tracker_op_i;
+    op.walk_op = walk_op_i;
+  end
+
   chx_tag_pipe_resolve #(
       .BANK(0)
   ) u_resolve (
@@ -100,16 +117,7 @@ module chx_tag_pipe_state_props
       .rst_ni              (rst_ni),
       .cfg_i               (cfg_i),
       .op_valid_i          (valid_q3),
-      .op_read_i           (op_read_i),
-      .op_write_i          (op_write_i),
-      .op_snoop_i          (op_snoop_i),
-      .op_tracker_i        (op_tracker_i),
-      .op_walk_i           (op_walk_i),
-      .new_op_i            (new_op_i),
-      .token_idx_i         (token_idx_i),
-      .snoop_op_i          (snoop_op_i),
-      .tracker_op_i        (tracker_op_i),
-      .walk_op_i           (walk_op_i),
+      .op_i                (op),
       .wdb_word_i          (wdb_word_i),
       .tag_word_i          (tag_word),
       .state_i             (state_q3),
@@ -141,19 +149,16 @@ module chx_tag_pipe_state_props
       .tag_push_way_o      (tag_push_way),
       .dat_cmd_o           (),
       .rdb_valid_o         (),
-      .rdb_from_fill_o     (),
-      .rdb_slot_o          (),
-      .rdb_error_o         (),
+      .late_o              (),
       .wr_done_valid_o     (),
       .wr_done_o           (),
       .evb_data_valid_o    (),
-      .evb_data_idx_o      (),
       .snoop_push_valid_o  (),
-      .snoop_push_idx_o    (),
-      .snoop_push_uqid_o   (),
-      .snoop_push_bogus_o  (),
       .walk_done_valid_o   (),
       .walk_retry_o        (),
+      .hold_valid_o        (),
+      .hold_set_o          (),
+      .hold_word_o         (),
       .stat_o              ()
   );
 

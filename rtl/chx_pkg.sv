@@ -29,6 +29,7 @@ package chx_pkg;
   localparam int unsigned SNP_ENTRIES = 32;
   localparam int unsigned SNP_IDX_W = 5;
   localparam int unsigned VB_ENTRIES = 16;
+  localparam int unsigned TRK_EVICT_LIVE = 32;
   localparam int unsigned VB_BANK_ENTRIES = VB_ENTRIES / BANKS;
   localparam int unsigned VB_IDX_W = 4;
   localparam int unsigned FILL_ENTRIES = 16;
@@ -447,6 +448,7 @@ package chx_pkg;
     op_ref_t wait_op;
     line_addr_t wait_line;
     region_mode_e wait_mode;
+    logic wait_resource;
     logic evict_valid;
     trk_idx_t evict_idx;
     d2h_req_opcode_e evict_opcode;
@@ -466,7 +468,20 @@ package chx_pkg;
     snp_idx_t snoop_done_idx;
     logic upgrade_lost_valid;
     trk_idx_t upgrade_lost_idx;
+    logic turn_valid;
+    trk_idx_t turn_idx;
   } rsv_trk_t;
+
+  // Resolve outputs that the bank registers to s5: read data slot, victim data and snoop data
+  typedef struct packed {
+    logic     rdb_from_fill;
+    slot_t    rdb_slot;
+    logic     rdb_error;
+    vb_idx_t  evb_data_idx;
+    snp_idx_t snoop_push_idx;
+    uqid_t    snoop_push_uqid;
+    logic     snoop_push_bogus;
+  } rsv_late_t;
 
   // Deferred snoop action, kept in the snoop's engine entry
   typedef struct packed {
@@ -601,6 +616,23 @@ package chx_pkg;
     line_addr_t limit;
   } line_range_t;
 
+  // Operation carried down a bank's pipeline
+  typedef struct packed {
+    logic     read;
+    logic     write;
+    logic     snoop;
+    logic     tracker;
+    logic     walk;
+    logic     reads_tags;
+    logic     may_alloc;
+    logic     write_class;
+    line_op_t new_op;
+    trk_idx_t token_idx;
+    snp_op_t  snoop_op;
+    trk_op_t  tracker_op;
+    walk_op_t walk_op;
+  } bank_op_t;
+
   // Statistic event pulses
   typedef logic [STATS-1:0] stat_events_t;
 
@@ -619,6 +651,16 @@ package chx_pkg;
 
   function automatic logic [DATA_ROW_W-1:0] line_row(input line_addr_t line);
     return line[DATA_ROW_W:1];
+  endfunction
+
+  // Tracker entry kind of a request
+  function automatic trk_kind_e request_kind(input d2h_req_opcode_e opcode);
+    case (opcode)
+      D2H_RD_OWN:         return TRK_OWN;
+      D2H_RD_OWN_NO_DATA: return TRK_UPGRADE;
+      D2H_WR_INV:         return TRK_WRINV;
+      default:            return TRK_READ;
+    endcase
   endfunction
 
   function automatic logic in_range(input line_addr_t line, input line_range_t range);

@@ -72,23 +72,6 @@ module chx_tag_pipe
   typedef logic [DATA_ROW_W-1:0] row_t;
   typedef logic [TagWordWidth-1:0] tag_word_t;
 
-  // Operation carried down the pipeline
-  typedef struct packed {
-    logic     read;
-    logic     write;
-    logic     snoop;
-    logic     tracker;
-    logic     walk;
-    logic     reads_tags;
-    logic     may_alloc;
-    logic     write_class;
-    line_op_t new_op;
-    trk_idx_t token_idx;
-    snp_op_t  snoop_op;
-    trk_op_t  tracker_op;
-    walk_op_t walk_op;
-  } stage_t;
-
   // Out of reset
   logic                                  active_q;
 
@@ -105,6 +88,12 @@ module chx_tag_pipe
   logic                                  merge_valid_q2;
   row_t                                  merge_row_q2;
   logic                                  tag_room;
+  logic         [         DATA_ROWS-1:0] row_open;
+  logic                                  hold_valid;
+  bank_set_t                             hold_set;
+  tag_word_t                             hold_word;
+  logic                                  read_held;
+  logic                                  write_held;
   logic                                  snoop_request;
   logic                                  tracker_request;
   logic                                  walk_request;
@@ -119,7 +108,7 @@ module chx_tag_pipe
   logic                                  grant_any;
   logic                                  grant_may_merge;
   row_t                                  grant_row;
-  stage_t                                grant_stage;
+  bank_op_t                              grant_stage;
   bank_set_t                             grant_set;
   line_addr_t                            grant_line;
 
@@ -138,13 +127,13 @@ module chx_tag_pipe
 
   // Pipeline stages
   logic                                  valid_q2;
-  stage_t                                stage_q2;
+  bank_op_t                              stage_q2;
   bank_set_t                             set_q2;
   line_addr_t                            line_q2;
   logic                                  valid_q3;
   // Each operation reads only its own fields in resolve
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t                                stage_q3;
+  bank_op_t                              stage_q3;
   /* verilator lint_on UNUSEDSIGNAL */
   tag_word_t                             tag_word_q3;
   wdb_word_t                             wdb_word_q3;
@@ -165,17 +154,11 @@ module chx_tag_pipe
   logic                                  snoop_result_valid;
   snp_result_t                           snoop_result;
   logic                                  rdb_valid;
-  logic                                  rdb_from_fill;
-  slot_t                                 rdb_slot;
-  logic                                  rdb_error;
+  rsv_late_t                             late;
   logic                                  wr_done_valid;
   wr_done_t                              wr_done;
   logic                                  evb_data_valid;
-  vb_idx_t                               evb_data_idx;
   logic                                  snoop_push_valid;
-  snp_idx_t                              snoop_push_idx;
-  uqid_t                                 snoop_push_uqid;
-  logic                                  snoop_push_bogus;
   logic                                  walk_done_valid;
   logic                                  walk_retry;
   stat_events_t                          stat;
@@ -186,15 +169,9 @@ module chx_tag_pipe
   logic                                  dat_merge_valid_q4;
   dat_cmd_t                              dat_cmd_q4;
   logic                                  rdb_valid_q4;
-  logic                                  rdb_from_fill_q4;
-  slot_t                                 rdb_slot_q4;
-  logic                                  rdb_error_q4;
+  rsv_late_t                             late_q4;
   logic                                  evb_data_valid_q4;
-  vb_idx_t                               evb_data_idx_q4;
   logic                                  snoop_push_valid_q4;
-  snp_idx_t                              snoop_push_idx_q4;
-  uqid_t                                 snoop_push_uqid_q4;
-  logic                                  snoop_push_bogus_q4;
   logic                                  wr_done_valid_q4;
   wr_done_t                              wr_done_q4;
   logic                                  snoop_result_valid_q4;
@@ -203,16 +180,10 @@ module chx_tag_pipe
   logic                                  walk_retry_q4;
   stat_events_t                          stat_q4;
   logic                                  rdb_valid_q5;
-  logic                                  rdb_from_fill_q5;
-  slot_t                                 rdb_slot_q5;
-  logic                                  rdb_error_q5;
-  line_data_t                            fill_data_q5;
+  rsv_late_t                             late_q5;
+  line_data_t                            fill_line_q5;
   logic                                  evb_data_valid_q5;
-  vb_idx_t                               evb_data_idx_q5;
   logic                                  snoop_push_valid_q5;
-  snp_idx_t                              snoop_push_idx_q5;
-  uqid_t                                 snoop_push_uqid_q5;
-  logic                                  snoop_push_bogus_q5;
 
   // Snoop data queue
   snp_data_t                             snoop_push_data;
@@ -250,34 +221,36 @@ module chx_tag_pipe
       (TagQueueCountWidth + 1)'(valid_q3 && stage_q3.may_alloc) <
       (TagQueueCountWidth + 1)'(TagQueueDepth);
 
-  // Row hazard after a possible merge
-  function automatic logic row_free(input row_t row, input logic valid_1, input row_t row_1,
-                                    input logic valid_2, input row_t row_2);
-    return !(valid_1 && (row_1 == row)) && !(valid_2 && (row_2 == row));
-  endfunction
+  // Rows closed by a possible merge in the last two cycles
+  always_comb begin
+    for (int unsigned r = 0; r < DATA_ROWS; r++) begin
+      row_open[r] = !(merge_valid_q1 && (merge_row_q1 == row_t'(r))) &&
+          !(merge_valid_q2 && (merge_row_q2 == row_t'(r)));
+    end
+  end
+
+  // Hold new operations to a line of the set in which the turn holder finds no way
+  always_comb begin
+    read_held  = 1'b0;
+    write_held = 1'b0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      read_held  = read_held || (hold_word[way*TAG_W+:TAG_W] == line_tag(axi_bank_rd_op_i.line));
+      write_held = write_held || (hold_word[way*TAG_W+:TAG_W] == line_tag(axi_bank_wr_op_i.line));
+    end
+    read_held  = read_held && hold_valid && (line_bank_set(axi_bank_rd_op_i.line) == hold_set);
+    write_held = write_held && hold_valid && (line_bank_set(axi_bank_wr_op_i.line) == hold_set);
+  end
 
   // Source requests
-  assign snoop_request = active_q && snp_bank_valid_i && row_free(
-      line_row(snp_bank_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
-  );
-  assign tracker_request = active_q && trk_bank_op_valid_i && (!tracker_uses_array || row_free(
-      line_row(trk_bank_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
-  )) && (!tracker_may_alloc || tag_room);
-  assign walk_request = active_q && ctl_bank_walk_valid_i && row_free(
-      ctl_bank_walk_i.set[DATA_ROW_W-1:0],
-      merge_valid_q1,
-      merge_row_q1,
-      merge_valid_q2,
-      merge_row_q2
-  );
+  assign snoop_request = active_q && snp_bank_valid_i && row_open[line_row(snp_bank_op_i.line)];
+  assign tracker_request = active_q && trk_bank_op_valid_i && (!tracker_may_alloc || tag_room) &&
+      (!tracker_uses_array || row_open[trk_bank_op_i.line[DATA_ROW_W:1]]);
+  assign walk_request = active_q && ctl_bank_walk_valid_i &&
+      row_open[ctl_bank_walk_i.set[DATA_ROW_W-1:0]];
   assign read_request = active_q && axi_bank_rd_valid_i && trk_bank_token_valid_i && tag_room &&
-      row_free(
-      line_row(axi_bank_rd_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
-  );
+      row_open[axi_bank_rd_op_i.line[DATA_ROW_W:1]] && !read_held;
   assign write_request = active_q && axi_bank_wr_valid_i && trk_bank_token_valid_i && tag_room &&
-      row_free(
-      line_row(axi_bank_wr_op_i.line), merge_valid_q1, merge_row_q1, merge_valid_q2, merge_row_q2
-  );
+      row_open[axi_bank_wr_op_i.line[DATA_ROW_W:1]] && !write_held;
 
   chx_tag_pipe_arb u_arb (
       .clk_i                (clk_i),
@@ -337,15 +310,8 @@ module chx_tag_pipe
   assign grant_any = grant_snoop || grant_tracker || grant_walk || grant_read || grant_write;
   assign grant_may_merge = (grant_write && write_may_merge) || (grant_tracker && tracker_may_merge);
 
-  always_comb begin
-    if (grant_snoop) begin
-      grant_line = snp_bank_op_i.line;
-    end else if (grant_tracker) begin
-      grant_line = trk_bank_op_i.line;
-    end else begin
-      grant_line = grant_stage.new_op.line;
-    end
-  end
+  assign grant_line = grant_snoop ? snp_bank_op_i.line :
+      (grant_tracker ? trk_bank_op_i.line : grant_stage.new_op.line);
 
   assign grant_set = grant_walk ? ctl_bank_walk_i.set : line_bank_set(grant_line);
 
@@ -462,16 +428,7 @@ module chx_tag_pipe
       .rst_ni              (rst_ni),
       .cfg_i               (cfg_i),
       .op_valid_i          (valid_q3),
-      .op_read_i           (stage_q3.read),
-      .op_write_i          (stage_q3.write),
-      .op_snoop_i          (stage_q3.snoop),
-      .op_tracker_i        (stage_q3.tracker),
-      .op_walk_i           (stage_q3.walk),
-      .new_op_i            (stage_q3.new_op),
-      .token_idx_i         (stage_q3.token_idx),
-      .snoop_op_i          (stage_q3.snoop_op),
-      .tracker_op_i        (stage_q3.tracker_op),
-      .walk_op_i           (stage_q3.walk_op),
+      .op_i                (stage_q3),
       .wdb_word_i          (wdb_word_q3),
       .tag_word_i          (push_hit_q3 ? tag_queue_newest_word : tag_word_q3),
       .state_i             (state_q3),
@@ -503,19 +460,16 @@ module chx_tag_pipe
       .tag_push_way_o      (tag_push_way),
       .dat_cmd_o           (dat_cmd),
       .rdb_valid_o         (rdb_valid),
-      .rdb_from_fill_o     (rdb_from_fill),
-      .rdb_slot_o          (rdb_slot),
-      .rdb_error_o         (rdb_error),
+      .late_o              (late),
       .wr_done_valid_o     (wr_done_valid),
       .wr_done_o           (wr_done),
       .evb_data_valid_o    (evb_data_valid),
-      .evb_data_idx_o      (evb_data_idx),
       .snoop_push_valid_o  (snoop_push_valid),
-      .snoop_push_idx_o    (snoop_push_idx),
-      .snoop_push_uqid_o   (snoop_push_uqid),
-      .snoop_push_bogus_o  (snoop_push_bogus),
       .walk_done_valid_o   (walk_done_valid),
       .walk_retry_o        (walk_retry),
+      .hold_valid_o        (hold_valid),
+      .hold_set_o          (hold_set),
+      .hold_word_o         (hold_word),
       .stat_o              (stat)
   );
 
@@ -557,30 +511,16 @@ module chx_tag_pipe
   // s4 and s5 payload
   always_ff @(posedge clk_i) begin
     if (valid_q3) begin
-      dat_cmd_q4          <= dat_cmd;
-      rdb_from_fill_q4    <= rdb_from_fill;
-      rdb_slot_q4         <= rdb_slot;
-      rdb_error_q4        <= rdb_error;
-      evb_data_idx_q4     <= evb_data_idx;
-      snoop_push_idx_q4   <= snoop_push_idx;
-      snoop_push_uqid_q4  <= snoop_push_uqid;
-      snoop_push_bogus_q4 <= snoop_push_bogus;
-      wr_done_q4          <= wr_done;
-      snoop_result_q4     <= snoop_result;
+      dat_cmd_q4      <= dat_cmd;
+      late_q4         <= late;
+      wr_done_q4      <= wr_done;
+      snoop_result_q4 <= snoop_result;
     end
     if (rdb_valid_q4) begin
-      rdb_from_fill_q5 <= rdb_from_fill_q4;
-      rdb_slot_q5      <= rdb_slot_q4;
-      rdb_error_q5     <= rdb_error_q4;
-      fill_data_q5     <= dat_cmd_q4.write_data;
+      fill_line_q5 <= late_q4.rdb_error ? '0 : dat_cmd_q4.write_data;
     end
-    if (evb_data_valid_q4) begin
-      evb_data_idx_q5 <= evb_data_idx_q4;
-    end
-    if (snoop_push_valid_q4) begin
-      snoop_push_idx_q5   <= snoop_push_idx_q4;
-      snoop_push_uqid_q5  <= snoop_push_uqid_q4;
-      snoop_push_bogus_q5 <= snoop_push_bogus_q4;
+    if (rdb_valid_q4 || evb_data_valid_q4 || snoop_push_valid_q4) begin
+      late_q5 <= late_q4;
     end
   end
 
@@ -603,18 +543,18 @@ module chx_tag_pipe
   // s5 outputs
   assign bank_axi_rdb_valid_o = rdb_valid_q5;
   assign bank_axi_rdb_o = '{
-          slot: rdb_slot_q5,
-          error: rdb_error_q5,
-          data: rdb_error_q5 ? '0 : (rdb_from_fill_q5 ? fill_data_q5 : dat_bank_rd_data_i)
+          slot: late_q5.rdb_slot,
+          error: late_q5.rdb_error,
+          data: late_q5.rdb_from_fill ? fill_line_q5 : dat_bank_rd_data_i
       };
   assign bank_evb_data_valid_o = evb_data_valid_q5;
-  assign bank_evb_data_o = '{idx: evb_data_idx_q5, data: dat_bank_rd_data_i};
+  assign bank_evb_data_o = '{idx: late_q5.evb_data_idx, data: dat_bank_rd_data_i};
 
   // Snoop data queue
   assign snoop_push_data = '{
-          idx: snoop_push_idx_q5,
-          uqid: snoop_push_uqid_q5,
-          bogus: snoop_push_bogus_q5,
+          idx: late_q5.snoop_push_idx,
+          uqid: late_q5.snoop_push_uqid,
+          bogus: late_q5.snoop_push_bogus,
           data: dat_bank_rd_data_i
       };
 

@@ -64,6 +64,7 @@ module chx_tracker
 
   localparam int unsigned WakePeriodWidth = 6;
   localparam int unsigned VioSources = 2;
+  localparam int unsigned EvictCountWidth = $clog2(TRK_EVICT_LIVE + 1);
 
   // Entry state, one element an entry
   logic            [    ENTRIES-1:0] entry_valid;
@@ -181,6 +182,10 @@ module chx_tracker
   logic                                  wake_late_q;
   logic                                  wake_d;
 
+  // Live evictions of each bank
+  logic            [BANKS-1:0][EvictCountWidth-1:0] evict_live_q;
+  logic            [          BANKS-1:0] evict_offer_valid;
+
   // Violations
   violation_t      [     VioSources-1:0] vio_sources;
 
@@ -210,6 +215,8 @@ module chx_tracker
     op_ref_t apply_next;
     logic response_here;
     logic clean_grant_now;
+    logic resource_wait_q;
+    logic turn_held;
 
     // Route the resolve results and issue events that name this entry
     always_comb begin
@@ -271,6 +278,19 @@ module chx_tracker
       clean_grant_now = clean_grant_now && response_here;
     end
 
+    // Retry an entry that waits for a resource only while it holds its bank's turn
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        resource_wait_q <= 1'b0;
+      end else if (|wait_hit) begin
+        resource_wait_q <= wait_result.wait_resource;
+      end
+    end
+
+    assign turn_held = (bank_trk_result_i[0].turn_valid &&
+                        (bank_trk_result_i[0].turn_idx == trk_idx_t'(entry))) ||
+        (bank_trk_result_i[1].turn_valid && (bank_trk_result_i[1].turn_idx == trk_idx_t'(entry)));
+
     assign entry_settle[entry]  = (|request_hit) || (|wait_hit) || (|evict_hit);
     assign entry_release[entry] = |release_hit;
 
@@ -328,7 +348,7 @@ module chx_tracker
         .pick_kind_i(apply_kind),
         .pick_from_list_i(apply_from_list),
         .pick_next_i(apply_next),
-        .wake_i(wake_q || wake_late_q),
+        .wake_i((wake_q || wake_late_q) && (!resource_wait_q || turn_held)),
         .hold_i(entry_hold[entry]),
         .valid_o(entry_valid[entry]),
         .kind_o(entry_kind[entry]),
@@ -420,10 +440,29 @@ module chx_tracker
       .trk_bank_token_valid_o      (trk_bank_token_valid_o),
       .trk_bank_token_idx_o        (trk_bank_token_idx_o),
       .bank_trk_token_take_i       (bank_trk_token_take_i),
-      .trk_bank_evict_token_valid_o(trk_bank_evict_token_valid_o),
+      .trk_bank_evict_token_valid_o(evict_offer_valid),
       .trk_bank_evict_token_idx_o  (trk_bank_evict_token_idx_o),
       .bank_trk_evict_token_take_i (bank_trk_evict_token_take_i)
   );
+
+  // Count each bank's live evictions and withhold its eviction offer at one below the limit,
+  // since the bank can have taken one that no applied result shows yet
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_evict_live
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        evict_live_q[bank] <= '0;
+      end else begin
+        evict_live_q[bank] <= evict_live_q[bank] +
+            EvictCountWidth'(bank_trk_result_i[bank].evict_valid) -
+            EvictCountWidth'(host_evict_complete && (line_bank(entry_line[rsp_idx]) == 1'(bank))) -
+            EvictCountWidth'(evb_trk_done_valid_i &&
+                             (line_bank(entry_line[evb_trk_done_idx_i]) == 1'(bank)));
+      end
+    end
+
+    assign trk_bank_evict_token_valid_o[bank] = evict_offer_valid[bank] &&
+        (evict_live_q[bank] < EvictCountWidth'(TRK_EVICT_LIVE - 1));
+  end
 
   // Lookups and tracker operations, one set a bank
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -687,12 +726,8 @@ module chx_tracker
   assign trk_hif_fill_free_slot_o  = fill_free_slot_q;
 
   // Wake waiting entries when an entry frees, an operation completes or the timer expires
-  always_comb begin
-    wake_d = (|entry_free) || (wake_timer_q == '1);
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      wake_d = wake_d || bank_trk_result_i[bank].done_valid;
-    end
-  end
+  assign wake_d = (|entry_free) || (wake_timer_q == '1) || bank_trk_result_i[0].done_valid ||
+      bank_trk_result_i[1].done_valid;
 
   // A wake is held for a second cycle, because a miss that resolved just before it becomes a
   // waiting entry only when its result is applied a cycle later

@@ -414,12 +414,7 @@ module chx_tracker_entry
         entry_d.write_count = WriteCountWidth'(request_op_i.is_write);
       end
       entry_d.valid = 1'b1;
-      unique case (request_opcode_i)
-        D2H_RD_OWN: entry_d.kind = TRK_OWN;
-        D2H_RD_OWN_NO_DATA: entry_d.kind = TRK_UPGRADE;
-        D2H_WR_INV: entry_d.kind = TRK_WRINV;
-        default: entry_d.kind = TRK_READ;
-      endcase
+      entry_d.kind = request_kind(request_opcode_i);
       entry_d.opcode = request_opcode_i;
       entry_d.line = request_line_i;
       entry_d.mode = request_mode_i;

@@ -4,6 +4,9 @@ module chx_tag_pipe_chk
   import chx_pkg::*;
 #(
     parameter  int unsigned TAG_QUEUE_DEPTH = 4,
+    // Longest host answer and credit gap the resource wait limit allows for
+    parameter  longint      HOST_LATENCY    = 20_000,
+    parameter  longint      CREDIT_GAP      = 100,
     localparam int unsigned TagCountWidth   = $clog2(TAG_QUEUE_DEPTH + 1)
 ) (
     input logic                           clk_i,
@@ -11,6 +14,10 @@ module chx_tag_pipe_chk
     input logic                           active_q,
     input logic                           axi_bank_rd_valid_i,
     input logic                           bank_axi_rd_ready_o,
+    // Only the line is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input line_op_t                       axi_bank_rd_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                           axi_bank_wr_valid_i,
     input logic                           bank_axi_wr_ready_o,
     // Only some fields of this structure are checked
@@ -81,8 +88,30 @@ module chx_tag_pipe_chk
     input logic                           share_slot,
     input logic                           read_request,
     input logic                           write_request,
-    input logic                           tracker_request
+    input logic                           tracker_request,
+    input logic                           resolve_access,
+    input logic                           resolve_allocate,
+    input logic                           resolve_holder,
+    input logic       [  TRK_ENTRIES-1:0] waiter_q,
+    input logic                           turn_valid_q,
+    input trk_idx_t                       turn_q,
+    input logic                           hold_valid_q,
+    input bank_set_t                      hold_set_q,
+    input logic       [WAYS*TAG_W-1:0]    hold_word_q,
+    input logic                           hold_evict_q,
+    input logic                           hold_vb_q,
+    input logic                           resolve_own_way,
+    input bank_set_t                      resolve_set,
+    input logic                           resolve_evict_message,
+    input logic                           resolve_evict_data
 );
+
+  // Resource wait limit: every other entry holds the turn once, each for at most a host round
+  // trip, the rounds to drain the wait lists of the entries that lock a set, and two retries
+  localparam longint Round = 7_860;
+  localparam longint RoundTrip = HOST_LATENCY + 128 * CREDIT_GAP + 700;
+  localparam longint TurnLimit = RoundTrip + 195 * Round + 204;
+  localparam longint WaiterLimit = TRK_ENTRIES * (TurnLimit + 2);
 
   logic grant_snoop;
   logic bypass_snoop;
@@ -121,6 +150,81 @@ module chx_tag_pipe_chk
   endclocking
 
   default disable iff (!rst_ni);
+
+  // While the turn is held, only its holder allocates a way of the set, an eviction entry or a
+  // victim buffer entry that the holder was found to lack. A replay may take its own invalid way.
+  a_turn_only_holder_allocates :
+  assert property ((valid_q3 && resolve_allocate && turn_valid_q && !resolve_holder &&
+                    !resolve_own_way) |->
+                   !((hold_valid_q && (resolve_set == hold_set_q)) ||
+                     (hold_evict_q && resolve_evict_message) || (hold_vb_q && resolve_evict_data)));
+  c_turn_holder_allocates :
+  cover property (valid_q3 && resolve_allocate && resolve_holder && (hold_evict_q || hold_vb_q));
+  c_access_behind_turn :
+  cover property (valid_q3 && resolve_access && !resolve_holder && (waiter_q != '0));
+
+  // The turn belongs to a waiter, or is dropped in the next cycle
+  a_turn_is_waiter :
+  assert property ((turn_valid_q && !waiter_q[turn_q]) |=> !turn_valid_q);
+  a_turn_given :
+  assert property ((!turn_valid_q && (waiter_q != '0)) |=> turn_valid_q);
+
+  // New operations to the lines of the holder's set are held only while the turn is held
+  logic read_held;
+  logic write_held;
+
+  always_comb begin
+    read_held  = 1'b0;
+    write_held = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (hold_word_q[way*TAG_W+:TAG_W] == line_tag(axi_bank_rd_op_i.line)) read_held = 1'b1;
+      if (hold_word_q[way*TAG_W+:TAG_W] == line_tag(axi_bank_wr_op_i.line)) write_held = 1'b1;
+    end
+    read_held  = read_held && (line_bank_set(axi_bank_rd_op_i.line) == hold_set_q);
+    write_held = write_held && (line_bank_set(axi_bank_wr_op_i.line) == hold_set_q);
+  end
+
+  a_hold_with_turn :
+  assert property ((hold_valid_q || hold_evict_q || hold_vb_q) |-> turn_valid_q);
+  a_hold_keeps_lines :
+  assert property (hold_valid_q |-> !((grant_read && read_held) || (grant_write && write_held)));
+  c_hold :
+  cover property (hold_valid_q && ((axi_bank_rd_valid_i && read_held) ||
+                                   (axi_bank_wr_valid_i && write_held)));
+
+  // Every resource waiter allocates or stops waiting within the limit
+  longint waiter_age_q[TRK_ENTRIES];
+  longint waiter_age_longest_q;
+  longint waiter_age_longest;
+
+  always_comb begin
+    waiter_age_longest = waiter_age_longest_q;
+    for (int entry = 0; entry < TRK_ENTRIES; entry++) begin
+      if (waiter_age_q[entry] > waiter_age_longest) waiter_age_longest = waiter_age_q[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < TRK_ENTRIES; entry++) waiter_age_q[entry] <= 0;
+      waiter_age_longest_q <= 0;
+    end else begin
+      for (int entry = 0; entry < TRK_ENTRIES; entry++) begin
+        waiter_age_q[entry] <= waiter_q[entry] ? waiter_age_q[entry] + 1 : 0;
+      end
+      waiter_age_longest_q <= waiter_age_longest;
+    end
+  end
+
+  for (genvar entry = 0; entry < TRK_ENTRIES; entry++) begin : g_waiter
+    a_waiter_bound :
+    assert property (waiter_age_q[entry] < WaiterLimit);
+  end
+
+  final begin
+    $display("resource waiters: longest wait %0d cycles, limit %0d", waiter_age_longest_q,
+             WaiterLimit);
+  end
 
   // One grant a cycle, none before the first cycle out of reset
   a_grant_any :
@@ -414,6 +518,7 @@ bind chx_tag_pipe chx_tag_pipe_chk u_chx_tag_pipe_chk (
     .active_q                    (active_q),
     .axi_bank_rd_valid_i         (axi_bank_rd_valid_i),
     .bank_axi_rd_ready_o         (bank_axi_rd_ready_o),
+    .axi_bank_rd_op_i            (axi_bank_rd_op_i),
     .axi_bank_wr_valid_i         (axi_bank_wr_valid_i),
     .bank_axi_wr_ready_o         (bank_axi_wr_ready_o),
     .axi_bank_wr_op_i            (axi_bank_wr_op_i),
@@ -469,5 +574,20 @@ bind chx_tag_pipe chx_tag_pipe_chk u_chx_tag_pipe_chk (
     .share_slot                  (u_arb.share_tracker || u_arb.share_new),
     .read_request                (read_request),
     .write_request               (write_request),
-    .tracker_request             (tracker_request)
+    .tracker_request             (tracker_request),
+    .resolve_access              (u_resolve.access),
+    .resolve_allocate            (u_resolve.do_allocate),
+    .resolve_holder              (u_resolve.holder),
+    .waiter_q                    (u_resolve.waiter_q),
+    .turn_valid_q                (u_resolve.turn_valid_q),
+    .turn_q                      (u_resolve.turn_q),
+    .hold_valid_q                (u_resolve.hold_valid_o),
+    .hold_set_q                  (u_resolve.hold_set_o),
+    .hold_word_q                 (u_resolve.hold_word_o),
+    .hold_evict_q                (u_resolve.hold_evict_q),
+    .hold_vb_q                   (u_resolve.hold_vb_q),
+    .resolve_own_way             (u_resolve.own_way),
+    .resolve_set                 (u_resolve.set),
+    .resolve_evict_message       (u_resolve.evict_plan.message),
+    .resolve_evict_data          (u_resolve.evict_plan.data)
 );

@@ -31,7 +31,9 @@ module chx_tracker_chk
     input logic       [ENTRIES-1:0] entry_valid,
     input trk_kind_e  [ENTRIES-1:0] entry_kind,
     input logic       [ENTRIES-1:0] entry_free,
-    input logic       [      BANKS-1:0] issue_fill_read_valid
+    input logic       [      BANKS-1:0] issue_fill_read_valid,
+    input line_addr_t [ENTRIES-1:0] entry_line,
+    input logic       [BANKS-1:0][$clog2(TRK_EVICT_LIVE+1)-1:0] evict_live_q
 );
 
   localparam int unsigned Offers = 2 * BANKS;
@@ -51,7 +53,7 @@ module chx_tracker_chk
   logic [ENTRIES-1:0] joined_live;
   logic [ENTRIES-1:0] held_q;
   logic [ENTRIES-1:0] held_d;
-  logic [ENTRIES-1:0] request_kind;
+  logic [ENTRIES-1:0] request_kinds;
   count_t operation_count;
   logic evict_take;
 
@@ -156,9 +158,9 @@ module chx_tracker_chk
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       carrying[entry] = entry_valid[entry] && (!evicting_q[entry] || joined_q[entry]);
       joined_live[entry] = entry_valid[entry] && evicting_q[entry] && joined_q[entry];
-      request_kind[entry] = entry_valid[entry] &&
+      request_kinds[entry] = entry_valid[entry] &&
           (entry_kind[entry] inside {TRK_READ, TRK_OWN, TRK_UPGRADE, TRK_WRINV, TRK_WAIT});
-      replay_request[entry] = request_kind[entry] && evicting_q[entry];
+      replay_request[entry] = request_kinds[entry] && evicting_q[entry];
     end
     operation_count = count_t'($countones(trk_bank_token_valid_o)) +
         count_t'($countones(reserved_q)) + count_t'($countones(carrying));
@@ -286,7 +288,24 @@ module chx_tracker_chk
   a_held_recount :
   assert property (held_q == (reserved_q | carrying));
   a_request_kind_held :
-  assert property ((request_kind & ~held_q) == '0);
+  assert property ((request_kinds & ~held_q) == '0);
+
+  // Each bank's live eviction count follows its open evictions and stays within the limit
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_evict_live
+    logic [ENTRIES-1:0] bank_evict;
+    always_comb begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        bank_evict[entry] = entry_valid[entry] && (entry_kind[entry] == TRK_EVICT) &&
+            (line_bank(entry_line[entry]) == 1'(bank));
+      end
+    end
+    a_evict_live_count :
+    assert property (32'(evict_live_q[bank]) == $countones(bank_evict));
+    a_evict_live_limit :
+    assert property (32'(evict_live_q[bank]) <= TRK_EVICT_LIVE);
+    c_evict_live_limit :
+    cover property (32'(evict_live_q[bank]) == TRK_EVICT_LIVE - 1);
+  end
 
   // A grant report needs a response in the same cycle
   a_grant_report :
@@ -325,5 +344,7 @@ bind chx_tracker chx_tracker_chk #(
     .entry_valid                 (entry_valid),
     .entry_kind                  (entry_kind),
     .entry_free                  (entry_free),
-    .issue_fill_read_valid       (issue_fill_read_valid)
+    .issue_fill_read_valid       (issue_fill_read_valid),
+    .entry_line                  (entry_line),
+    .evict_live_q                (evict_live_q)
 );

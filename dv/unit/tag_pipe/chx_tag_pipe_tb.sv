@@ -215,6 +215,31 @@ module chx_tag_pipe_tb;
   logic merge_row_valid[2];
   logic [DATA_ROW_W-1:0] merge_row[2];
 
+  // Allocation turn: entries that wait for a resource, the holder and the held set
+  bit model_waiter[TRK_ENTRIES];
+  bit model_turn_valid;
+  int model_turn;
+  int model_turn_last;
+  bit model_hold_valid;
+  bank_set_t model_hold_set;
+  bit model_hold_line[WAYS];
+  tag_t model_hold_tag[WAYS];
+  bit model_hold_evict;
+  bit model_hold_vb;
+  bit turn_lack_evict;
+  bit turn_lack_vb;
+  bit turn_line[WAYS];
+  tag_t turn_tag[WAYS];
+  bit model_turn_valid_q1;
+  int model_turn_q1;
+  bit turn_access;
+  int turn_owner;
+  bit turn_resource_wait;
+  bit turn_holder;
+  bit turn_no_way;
+  bank_set_t turn_set;
+  longint count_refusals;
+
   // Drain sequencing
   int drain_phase;
   int drains_done;
@@ -566,6 +591,16 @@ module chx_tag_pipe_tb;
     merge_row_valid[1] = 0;
     token_offered = 0;
     evict_token_offered = 0;
+    for (int index = 0; index < TRK_ENTRIES; index++) model_waiter[index] = 0;
+    model_turn_valid = 0;
+    model_turn = 0;
+    model_turn_last = -1;
+    model_hold_valid = 0;
+    model_hold_evict = 0;
+    model_hold_vb = 0;
+    model_turn_valid_q1 = 0;
+    model_turn_q1 = 0;
+    turn_access = 0;
     drain_phase = 0;
     walk_todo.delete();
     walk_sent.delete();
@@ -613,7 +648,8 @@ module chx_tag_pipe_tb;
     if (expected.wait_valid != actual.wait_valid ||
         (expected.wait_valid && (expected.wait_idx != actual.wait_idx ||
             expected.wait_op != actual.wait_op || expected.wait_line != actual.wait_line ||
-            expected.wait_mode != actual.wait_mode)))
+            expected.wait_mode != actual.wait_mode ||
+            expected.wait_resource != actual.wait_resource)))
       bad = 1;
     if (expected.evict_valid != actual.evict_valid ||
         (expected.evict_valid && (expected.evict_idx != actual.evict_idx ||
@@ -683,6 +719,10 @@ module chx_tag_pipe_tb;
     bit data;
     d2h_req_opcode_e opcode;
     stat_events_t stat;
+    bit holder;
+    bit own_way;
+    bit refused;
+    int chosen;
 
     is_new = op.kind != OP_TRACKER;
     is_write = is_new ? (op.kind == OP_WRITE) : op.tracker.primary.is_write;
@@ -701,6 +741,17 @@ module chx_tag_pipe_tb;
     end
     stat = '0;
     if (!is_new) count_replays++;
+    holder = !is_new && model_turn_valid && int'(op.tracker.idx) == model_turn;
+    own_way = !is_new && op.tracker.allocated && ref_state[set][op.tracker.way] == WAY_I;
+    refused = 0;
+    turn_access = 1;
+    turn_owner = int'(owner);
+    turn_holder = holder;
+    turn_resource_wait = 0;
+    turn_no_way = 0;
+    turn_lack_evict = 0;
+    turn_lack_vb = 0;
+    turn_set = set;
 
     if (match_entry >= 0) begin
       // Queue behind the live entry
@@ -779,6 +830,7 @@ module chx_tag_pipe_tb;
       // Miss with a way: check the unit's victim choice for legality
       locked = op.locked;
       if (!is_new && op.tracker.allocated) locked[op.tracker.way] = 1'b0;
+      if (own_way) locked = ~(WAYS'(1) << op.tracker.way);
       any_free  = 0;
       any_valid = 0;
       missing   = 0;
@@ -792,9 +844,26 @@ module chx_tag_pipe_tb;
           end
         end
       end
+      turn_no_way = !any_free && !any_valid;
+      for (int way = 0; way < WAYS; way++) begin
+        turn_line[way] = ref_state[set][way] != WAY_I;
+        turn_tag[way]  = ref_tag[set][way];
+      end
+
+      // The turn refuses what its holder was found to lack, judged on the unit's victim
+      chosen = int'(u_dut.u_resolve.victim_way);
+      if (!turn_no_way) begin
+        victim_plan(ref_state[set][chosen], message, opcode, data);
+        refused = model_turn_valid && !holder && !own_way &&
+            ((model_hold_valid && set == model_hold_set) || (model_hold_evict && message) ||
+             (model_hold_vb && data));
+        turn_lack_evict = message && !evict_offer_usable;
+        turn_lack_vb = data && !evb_bank_token_valid;
+      end
       if (u_dut.u_resolve.result.request_valid && u_dut.u_resolve.result.request_allocated) begin
         int victim;
         victim = int'(u_dut.u_resolve.result.request_way);
+        if (refused) fail("allocation of what the turn holder lacks");
         if (locked[victim]) fail("victim is a locked way");
         if (any_free && ref_state[set][victim] != WAY_I)
           fail("victim is valid while an invalid way is free");
@@ -815,7 +884,12 @@ module chx_tag_pipe_tb;
         expected.request_allocated = 1;
         expected.request_way = way_idx_t'(victim);
       end else begin
-        if (any_free || (any_valid && !missing)) begin
+        if (refused) begin
+          if (locked[chosen]) fail("refused victim is a locked way");
+          if (any_free && ref_state[set][chosen] != WAY_I)
+            fail("refused victim is valid while an invalid way was free");
+          count_refusals++;
+        end else if (any_free || (any_valid && !missing)) begin
           if (!u_dut.u_resolve.result.wait_valid) fail("miss neither allocated nor waited");
           else if (any_free) fail("miss waited while an invalid way was free");
         end
@@ -824,6 +898,8 @@ module chx_tag_pipe_tb;
         expected.wait_op = reference;
         expected.wait_line = line;
         expected.wait_mode = mode;
+        expected.wait_resource = 1;
+        turn_resource_wait = 1;
         count_waits++;
       end
     end
@@ -1601,8 +1677,38 @@ module chx_tag_pipe_tb;
       last_progress = cycle;
     end
 
+    // Allocation turn and held set, as registered in this cycle
+    if (u_dut.u_resolve.turn_valid_q != model_turn_valid ||
+        (model_turn_valid && int'(u_dut.u_resolve.turn_q) != model_turn)) begin
+      fail($sformatf("allocation turn differs: valid %0d index %0d, expected valid %0d index %0d",
+                     u_dut.u_resolve.turn_valid_q, u_dut.u_resolve.turn_q, model_turn_valid,
+                     model_turn));
+    end
+    if (u_dut.u_resolve.hold_valid_o != model_hold_valid ||
+        (model_hold_valid && u_dut.u_resolve.hold_set_o != model_hold_set) ||
+        u_dut.u_resolve.hold_evict_q != model_hold_evict ||
+        u_dut.u_resolve.hold_vb_q != model_hold_vb) begin
+      fail("held classes of the turn differ");
+    end
+    if (model_hold_valid) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (model_hold_line[way] &&
+            ((grant_read && line_bank_set(axi_bank_rd_op.line) == model_hold_set &&
+              line_tag(axi_bank_rd_op.line) == model_hold_tag[way]) ||
+             (grant_write && line_bank_set(axi_bank_wr_op.line) == model_hold_set &&
+              line_tag(axi_bank_wr_op.line) == model_hold_tag[way])))
+          fail("new operation granted to a line the turn holder's set holds");
+      end
+    end
+
     // Result of the previous resolve, applied by the tracker at the end of this cycle
     result = bank_trk_result;
+    if (result.turn_valid != model_turn_valid_q1 ||
+        (model_turn_valid_q1 && int'(result.turn_idx) != model_turn_q1)) begin
+      fail("turn reported to the tracker differs");
+    end
+    result.turn_valid = 0;
+    result.turn_idx = '0;
     if (expected_registered_what != "") begin
       compare_result(expected_registered, result, expected_registered_what);
     end else if (result != '0) begin
@@ -1628,10 +1734,12 @@ module chx_tag_pipe_tb;
     // Resolve, against the tracker model with the previous result applied
     expected_registered = '0;
     expected_registered_what = "";
+    turn_access = 0;
     if (pipe_s3.kind != OP_NONE) begin
       resolve(pipe_s3);
     end
     check_outputs();
+    turn_update();
 
     // Victim buffer model
     if (bank_evb_alloc_valid) begin
@@ -1730,6 +1838,44 @@ module chx_tag_pipe_tb;
     pipe_s2 = granted;
 
     generate_traffic(grant_read, grant_write, grant_snoop, grant_tracker, grant_walk);
+  endtask
+
+  // Next allocation turn: given round robin above the last holder while free, kept until a
+  // resolve of its holder ends without a resource wait or its holder no longer waits
+  task automatic turn_update();
+    bit waiting_before[TRK_ENTRIES];
+    model_turn_valid_q1 = model_turn_valid;
+    model_turn_q1 = model_turn;
+    waiting_before = model_waiter;
+    if (turn_access) model_waiter[turn_owner] = turn_resource_wait;
+    if (!model_turn_valid) begin
+      int pick;
+      pick = -1;
+      for (int index = model_turn_last + 1; index < TRK_ENTRIES && pick < 0; index++)
+      if (waiting_before[index]) pick = index;
+      for (int index = 0; index <= model_turn_last && pick < 0; index++)
+      if (waiting_before[index]) pick = index;
+      if (pick >= 0) begin
+        model_turn_valid = 1;
+        model_turn = pick;
+        model_turn_last = pick;
+      end
+    end else if (!waiting_before[model_turn] || (turn_access && turn_holder)) begin
+      model_turn_valid = waiting_before[model_turn] && turn_resource_wait;
+      model_hold_valid = waiting_before[model_turn] && turn_resource_wait &&
+          (model_hold_valid || turn_no_way);
+      model_hold_evict = waiting_before[model_turn] && turn_resource_wait &&
+          (model_hold_evict || turn_lack_evict);
+      model_hold_vb = waiting_before[model_turn] && turn_resource_wait &&
+          (model_hold_vb || turn_lack_vb);
+    end
+    if (turn_access && turn_holder && turn_no_way) begin
+      model_hold_set = turn_set;
+      for (int way = 0; way < WAYS; way++) begin
+        model_hold_line[way] = turn_line[way];
+        model_hold_tag[way] = turn_tag[way];
+      end
+    end
   endtask
 
   // New stimulus for the next cycle
@@ -2172,6 +2318,7 @@ module chx_tag_pipe_tb;
         count_resets);
     $display("summary: longest snoop wait %0d cycles, up to %0d snoop data lines held",
              max_snoop_wait, max_data_held);
+    $display("summary: allocations refused for the turn %0d", count_refusals);
     if (max_data_held < min_data_held) begin
       fail($sformatf("only %0d snoop data lines held, %0d wanted", max_data_held, min_data_held));
     end
