@@ -44,7 +44,8 @@ Geometry
    * - Tracker
      - 128 entries; new accelerator operations take at most 120, counting
        the entries offered to the banks for them, and the other 8
-       (``TRK_EVICT_RESERVE``) are kept for evictions
+       (``TRK_EVICT_RESERVE``) are kept for evictions; at most 32 open
+       evictions a bank (``TRK_EVICT_LIVE``)
    * - Snoop engine
      - 32 entries, equal to the H2D request credits
    * - Snoop data queue
@@ -283,15 +284,22 @@ The completion bound of :doc:`interface` ("Access completion bound") is
 built on these figures. A line of an access reaches its bank after the older
 lines of its direction, each granted within 160 cycles once it holds a
 tracker entry. In any window as long as the longest entry life, at least 120
-entries free, at most 16 of them go to evictions, the banks' offers are
-refilled in turn, and a bank's reads and writes take its offer in turn, so a
-direction of either bank gets at least 25 of them. Each
+entries free, evictions hold at most 16 entries at a time under
+``CLEAN_SILENT`` (the victim buffer) and at most 64 under the other
+clean-victim policies (32 a bank), the banks' offers are refilled in turn, and
+a bank's reads and writes take its offer in turn, so a direction of either
+bank gets at least 25 of them, or 13 under ``CLEAN_NODATA`` and
+``CLEAN_E_DATA``. Each
 tracker operation of the access's own entry waits for at most one operation
 of every other entry of the bank and the three already queued, 60 cycles
 each (the round G of 7,860 cycles). The access's own request, a wait for an
 eviction to free a victim buffer or eviction entry, and each older
-operation on its line add a host round trip and a round. R then picks among
-at most 64 list heads a cycle, and B among at most 64 complete heads.
+operation on its line add a host round trip and a round. A wait for a way,
+an eviction entry or a victim buffer entry takes the turns of at most 127
+other waiters of the bank and its own (see `Resource waiters`_), and an
+operation held behind a turn holder's set waits for at most 321 turns. R then
+picks among at most 64 list heads a cycle, and B among at most 64 complete
+heads.
 
 A new accelerator operation is granted only when the tracker offers the bank
 a reserved entry (``trk_bank_token_valid_i``). The bank takes it with
@@ -409,8 +417,10 @@ For accelerator operations, resolve decides:
      - any local copy (S only) becomes I silently, WrInv on the reserved
        entry
    * - no way outside SU, FP and locked ways, or no eviction entry or
-       victim buffer entry when the victim needs one
-     - the reserved entry waits (``wait_valid``) with its line in the CAM
+       victim buffer entry when the victim needs one, or the victim would
+       take what the bank's turn holder lacks
+     - the reserved entry waits (``wait_valid``, ``wait_resource``) with its
+       line in the CAM (see `Resource waiters`_)
 
 A victim needs a message when it is M (DirtyEvict, with data) or when it is
 clean and the clean-victim field asks for one: CleanEvictNoData for S and E
@@ -489,9 +499,10 @@ deferred snoops. There is at most one entry a line.
 The tracker offers each bank an entry for new operations only while more
 than ``TRK_EVICT_RESERVE`` entries are free or offered for evictions, after
 the offers for new operations filled in that cycle. It offers each bank an
-eviction entry while any entry is free, so evictions can use every free
-entry. Offers are distinct entries and are refilled in the cycle after
-they are taken. When one entry can be offered for new operations and both
+eviction entry while any entry is free and fewer than ``TRK_EVICT_LIVE - 1``
+(31) evictions of that bank are open, so evictions can use every free entry
+but no bank holds more than ``TRK_EVICT_LIVE`` (32) at a time. Offers are
+distinct entries and are refilled in the cycle after they are taken. When one entry can be offered for new operations and both
 banks' offers are empty, the bank whose turn it is gets it, and the turn
 passes to the other bank whenever its offer stays empty beside a refill, so
 a bank that takes its offer every cycle cannot keep the other bank from
@@ -525,9 +536,20 @@ only the host's answer and, for a write-back, a D2H data credit, so it
 completes and frees its entry. Each bank has one eviction offer, so at most
 one of the 8 entries can sit in the other bank's offer, and the freed
 entries refill the empty offers. A miss that waits for an eviction entry
-takes the offer when it retries. A joined eviction also completes its host
-transaction on the host's answer alone. Its replays then need ways, victim
-buffer entries and eviction entries like any other operation.
+takes the offer when it retries (see `Resource waiters`_). A joined eviction
+also completes its host transaction on the host's answer alone. Its replays
+then need ways, victim buffer entries and eviction entries like any other
+operation.
+
+The tracker counts the open evictions of each bank: a result that creates one
+adds it, and the host's answer to an eviction without data or the eviction
+engine's done for one with data removes it. A joined eviction stops counting
+at that point and continues as a replaying entry. The count is one cycle
+behind the results, and a bank can have taken one offer that no applied
+result shows yet, so the offer is withheld at 31 to keep the count at 32 or
+below. Under ``CLEAN_SILENT`` the victim buffer already keeps each bank at 8,
+but evictions without data (``CLEAN_NODATA``, and S victims under
+``CLEAN_E_DATA``) are limited by this count alone.
 
 The CAM compares each bank's s2 line against every live entry and returns
 the result in s3. The compare also covers the entries that the bank's result
@@ -592,6 +614,87 @@ applied, and the read then replays from its wait list.
 
 Writes that waited on an entry when it was granted E or M replay before a
 deferred snoop on that entry is performed.
+
+Resource waiters
+~~~~~~~~~~~~~~~~
+
+A miss that finds no way it may take, no eviction offer or no victim buffer
+entry waits in its entry (``wait_valid`` with ``wait_resource``). Each bank
+orders these waiters with an allocation turn, kept in resolve: a bit for each
+entry that waits for a resource in the bank, the index of the turn holder,
+and the resources the holder was found to lack.
+
+Every resolve of an accelerator operation writes its entry's bit, so the bits
+follow the waiting entries exactly, one cycle ahead of the tracker. While the
+turn is free and a bit is set, the turn goes in the next cycle to the first
+waiter above the previous holder in entry index order, wrapping
+(``chx_rr_arb``). The holder keeps it until a retry of it resolves without a
+resource wait, so a waiter holds the turn after at most 127 others, and a
+younger waiter can hold the turn before it at most once.
+
+Each failed retry of the holder adds what it lacked to the turn's classes: the
+ways of its set, an eviction entry, or a victim buffer entry. The classes stay
+until the turn passes. While the turn is held, resolve refuses an allocation to
+every other access of the bank, new or replayed, whose victim would take a
+unit of one of these classes: a way of the holder's set, a victim that needs a
+message while an eviction entry is held, or a victim that needs data while a
+victim buffer entry is held. A refused access waits as a resource waiter with
+no way and sets its own bit. Hits, joins, upgrades, uncached requests and
+allocations outside the classes go on as usual, so one waiter does not stop
+the bank's other misses.
+
+A replay from a wait list whose own entry's way is invalid (a snoop removed
+the line after the fill, or the grant installed nothing) takes that way,
+which no other access may take, so it needs no turn and never waits for a
+resource. Its victim choice is limited to that way.
+
+When the holder finds no way in its set, the tag word of that set is
+recorded, and the bank grants no new read or write to any line of that word
+until the turn passes. Every such line has a live entry then, so a held
+operation would only have joined it. The entries that lock the ways of the
+set therefore take no new joins, complete their host transactions and wait
+lists, and unlock their ways. New operations to other lines, other sets and
+the other bank are not held, but a held operation keeps the operations of its
+direction behind it waiting.
+
+A wake (an entry frees, a bank reports a done, or the 64-cycle timer
+expires) retries the two turn holders and the entries that wait for a line in
+transition. A resource waiter that does not hold the turn is not retried.
+Each bank's result register carries its turn in every cycle (``turn_valid``,
+``turn_idx``), and each entry keeps whether its last wait was for a
+resource. A line in transition (SU or FP) has a live entry, so such a wait
+does not arise in normal operation, and resolve keeps it only as a guard.
+
+No state arises in which a holder waits for a resource that only a refused or
+held access could free:
+
+- A refused access waits with no way, so a resource waiter never locks a way,
+  and a replay that misses either takes its own invalid way or releases the
+  entry's way when it waits.
+- Eviction entries and victim buffer entries are freed by the host's answers
+  and the eviction engine alone. Each bank's offer and victim buffer half can
+  be taken only by its own accesses, so once the holder lacks one, only the
+  holder and the drain walk can take it.
+- The ways of a set that cannot be taken belong to live request, upgrade or
+  replaying entries. These complete on the host's answers and on tracker
+  operations (fills, grants, deferred snoops and replays), which are never
+  refused or held. With the set's lines held their wait lists only shrink.
+- Snoops never allocate. A waiting entry keeps the mode it had when it first
+  waited, so a region mode change does not change what its retry needs. The
+  drain walk is not refused and is finite. Reset clears the bits, the turns
+  and the eviction counts with the rest of the bank and the tracker.
+
+The bound of a resource wait follows from these rules (``Access completion
+bound`` in :doc:`interface`). A retry takes at most G + 70 cycles (a wake
+within 64 cycles, a round of the issue logic and resolve). A free eviction
+entry or victim buffer entry reaches the holder within one host round trip R.
+A way of the held set frees within R for the entry's own transaction, R + G
+for an upgrade sent from its wait list, G for its fill and each deferred
+snoop, and one round for each operation on its list, at most 192 (the read
+data buffer slots and write data buffer lines that line operations hold). A
+turn sees at most three failed retries, one for each class, so it is held at
+most H = 4R + (198 + D) G + 474 cycles, and a waiter waits at most
+128 (H + 2).
 
 Fill loop
 ~~~~~~~~~

@@ -707,15 +707,16 @@ Access completion bound
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 An access A of n lines accepted in cycle t0 has its last R beat or its B
-valid no later than t0 + T, with
+valid no later than t0 + T + S, with
 
 .. math::
 
-   T = 100 + 160 (Q + n) + \lceil (Q + n) / 25 \rceil \Lambda
-       + (2 + J)(L + 128 C + 700) + (3 + 2J + D) G + O
+   T = 100 + 160 (Q + n) + \lceil (Q + n) / P \rceil \Lambda + (Q + n) N + W
+       + (2 + J) R + (3 + 2J + D) G + O
 
-where G = 7,860 and Λ = M (L + 128 C + 700 + 2G) + D G. For a write, t0 is
-the later of the AW handshake and the handshake of A's last W beat.
+where R = L + 128 C + 700, G = 7,860, H = 4R + (198 + D) G + 474,
+W = 128 (H + 2), N = 321 (H + 2) and Λ = M (R + 2G) + D G + W. For a write,
+t0 is the later of the AW handshake and the handshake of A's last W beat.
 
 .. list-table::
    :header-rows: 1
@@ -744,12 +745,31 @@ the later of the AW handshake and the handshake of A's last W beat.
        yet its data
    * - O
      - 64 n for a read, 64 for a write
+   * - P
+     - 25 while the clean-victim field is ``CLEAN_SILENT``, 13 under
+       ``CLEAN_NODATA`` and ``CLEAN_E_DATA``
+   * - S
+     - cycles between t0 and the end of A in which RVALID is high and RREADY
+       low, or BVALID is high and BREADY low
 
-The bound holds while RREADY and BREADY are high, the W beats of each write
-arrive without gaps from its AW, no mode change, flush or reset takes place,
-and the clean-victim field is ``CLEAN_SILENT``. Two cases are not covered
-yet: a miss that keeps losing a freed way, victim buffer entry or eviction
-entry to younger misses, and a replay that may merge while the uncached
-write pull takes the write data buffer port in slot 18 of every share
-period (see :doc:`known_issues`). Note that the bound is loose, because it
-assumes that every tracker entry of the bank has work ready ahead of A's.
+R, H, W and N depend only on L, C and D. W covers the wait of a line for a
+way, an eviction entry or a victim buffer entry, and N the time a new line can
+be held while its bank waits for a way of its set (see :doc:`architecture`,
+"Resource waiters").
+
+The bound holds under every clean-victim policy and whatever RREADY and BREADY
+do, while the W beats of each write arrive without gaps from its AW and no
+mode change, flush or reset takes place. One case is not covered yet: a
+replay that may merge while the uncached write pull takes the write data
+buffer port in slot 18 of every share period (see :doc:`known_issues`).
+
+The port stops issuing lines of a direction while its next line is held by
+its bank. A line is held only when every way of its set is taken by
+outstanding misses or upgrades, another miss of that set waits for a way, and
+the line is one of those the set holds. The hold ends when the waiting miss
+takes a way or stops waiting.
+
+Note that the bound is loose, because it assumes that every tracker entry of
+the bank has work ready ahead of A's and that every wait list operation of a
+set waits a full round. For L = 201, C = 0 and D = 0, H is about 1.6 million
+cycles and W about 200 million.
