@@ -4,9 +4,10 @@ module chx_tag_pipe_chk
   import chx_pkg::*;
 #(
     parameter  int unsigned TAG_QUEUE_DEPTH = 4,
-    // Longest host answer and credit gap the resource wait limit allows for
+    // Longest host answer, credit gap and count of deferred snoops the resource wait limit allows
     parameter  longint      HOST_LATENCY    = 20_000,
     parameter  longint      CREDIT_GAP      = 100,
+    parameter  longint      DEFERRED_SNOOPS = 1_000,
     localparam int unsigned TagCountWidth   = $clog2(TAG_QUEUE_DEPTH + 1)
 ) (
     input logic                           clk_i,
@@ -106,11 +107,12 @@ module chx_tag_pipe_chk
     input logic                           resolve_evict_data
 );
 
-  // Resource wait limit: every other entry holds the turn once, each for at most a host round
-  // trip, the rounds to drain the wait lists of the entries that lock a set, and two retries
+  // Resource wait limit: every entry holds the turn at most once before a waiter, each turn for
+  // up to three failed retries, the host round trips of the locking entries and the rounds to
+  // drain their wait lists and deferred snoops
   localparam longint Round = 7_860;
   localparam longint RoundTrip = HOST_LATENCY + 128 * CREDIT_GAP + 700;
-  localparam longint TurnLimit = RoundTrip + 195 * Round + 204;
+  localparam longint TurnLimit = 4 * RoundTrip + (198 + DEFERRED_SNOOPS) * Round + 474;
   localparam longint WaiterLimit = TRK_ENTRIES * (TurnLimit + 2);
 
   logic grant_snoop;

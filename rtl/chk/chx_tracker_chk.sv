@@ -303,8 +303,8 @@ module chx_tracker_chk
     assert property (32'(evict_live_q[bank]) == $countones(bank_evict));
     a_evict_live_limit :
     assert property (32'(evict_live_q[bank]) <= TRK_EVICT_LIVE);
-    c_evict_live_limit :
-    cover property (32'(evict_live_q[bank]) == TRK_EVICT_LIVE - 1);
+    c_evict_live_past_victim_buffer :
+    cover property (32'(evict_live_q[bank]) > VB_BANK_ENTRIES);
   end
 
   // A grant report needs a response in the same cycle
