@@ -110,6 +110,7 @@ module chx_tb_bound
   longint slowest_latency = -1;
   access_t slowest_access;
   longint slowest_deferred;
+  int slowest_outside = -1;
   real closest_ratio = -1.0;
   longint closest_latency;
   longint closest_bound;
@@ -259,6 +260,7 @@ module chx_tb_bound
         slowest_latency = latency;
         slowest_access = access;
         slowest_deferred = snoops_deferred - access.deferred_start;
+        slowest_outside = outside;
       end
       if (outside >= 0) begin
         for (int which = 0; which < OutsideCount; which++)
@@ -296,6 +298,20 @@ module chx_tb_bound
             reason
             ));
     return 1'b1;
+  endfunction
+
+  // Cycle at which the oldest open access of an ID passes its bound, with L and C so far, or -1
+  // when that access has not started
+  function automatic longint open_deadline(input bit is_write, input axi_id_t id);
+    access_t access;
+    longint latency_used = host_latency_max_i;
+    if (is_write ? writes_open[id].size() == 0 : reads_open[id].size() == 0) return -1;
+    access = is_write ? writes_open[id][0] : reads_open[id][0];
+    if (!access.started) return -1;
+    if (host_oldest_open_i >= 0 && cycle - host_oldest_open_i > latency_used)
+      latency_used = cycle - host_oldest_open_i;
+    return access.t0 + access_bound(access, latency_used, host_credit_gap_i,
+                                    snoops_deferred - access.deferred_start);
   endfunction
 
   task automatic judge_open(input int id);
@@ -494,8 +510,8 @@ module chx_tb_bound
       $display("MEASURE access_latency_max_cycles %0d", slowest_latency);
       $display("MEASURE access_latency_max_bound_cycles %0d",
                access_bound(slowest_access, latency, host_credit_gap_i, slowest_deferred));
-      if (outside_first(slowest_access) >= 0)
-        reason = {", outside the bound with ", outside_name(outside_first(slowest_access))};
+      if (slowest_outside >= 0)
+        reason = {", outside the bound with ", outside_name(slowest_outside)};
       tb_info($sformatf("access bound: slowest access %s in %0d cycles%s", describe(slowest_access),
                         slowest_latency, reason));
     end
