@@ -257,5 +257,6 @@ module tb;
   `include "chx_tb_tests_mut.svh"
   `include "chx_tb_tests_progress.svh"
   `include "chx_tb_tests_share.svh"
+  `include "chx_tb_tests_wait.svh"
 
 endmodule

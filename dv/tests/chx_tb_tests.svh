@@ -446,6 +446,7 @@ initial begin
 `include "chx_tb_tests_mut.svh"
 `include "chx_tb_tests_progress.svh"
 `include "chx_tb_tests_share.svh"
+`include "chx_tb_tests_wait.svh"
 `include "chx_tb_tests_proto.svh"
 `include "chx_tb_tests_race.svh"
     default: begin
