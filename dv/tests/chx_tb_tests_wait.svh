@@ -9,7 +9,8 @@
     "sys_wait_victim_buffer": test_wait_victims(1'b0);
     "sys_wait_evict_entries": test_wait_victims(1'b1);
     "sys_wait_clean_policy": test_wait_clean_policy();
-    "sys_wait_merge_pull": test_wait_merge_pull();
+    "sys_wait_merge_pull": test_wait_merge_pull(1'b0);
+    "sys_wait_merge_pull_two_banks": test_wait_merge_pull(1'b1);
     "sys_wait_rready_low": test_wait_ready_low(1'b0);
     "sys_wait_bready_low": test_wait_ready_low(1'b1);
 
@@ -215,6 +216,10 @@ task automatic test_wait_set_ways();
       break;
     end
   end
+
+  if (old.done_cycle == 0 && old_request < 0)
+    tb_info($sformatf("the old miss still waits after %0d younger misses, the stream stops",
+                      younger.size()));
 
   // Let every fill go
   wait_watch = 1'b0;
@@ -547,25 +552,35 @@ endtask
 // hits to bank 1 ask for it every cycle. In each round 16 read misses of bank 0 are held, each
 // is joined by two partial writes, and the fills are released during the stream, so the
 // writes replay as merges that bank 0 may grant only in slot 18.
-task automatic test_wait_merge_pull();
+//
+// With both banks, the storm covers both banks, the held misses and their merges alternate
+// between the banks, the bank-1 hits are partial writes that may merge themselves, and partial
+// write misses of bank 0 add fills that need the port, so each bank asks for the port in its
+// share slots while the other does.
+task automatic test_wait_merge_pull(input bit both_banks);
   localparam int Rounds = 3;
   localparam int Fills = 16;
   localparam int StreamLines = 256;
+  string name = both_banks ? "sys_wait_merge_pull_two_banks" : "sys_wait_merge_pull";
+  int banks = both_banks ? 2 : 1;
   longint warm[$];
   axi_burst merges[$];
   longint merge_longest = 0;
   longint uncached = 0;
+  longint misses = 0;
 
   sys_model(0, 0, 2, 4, 1);
   void'(chx_model_set("multi_snoop_permille", 300));
   void'(chx_model_set("queue_limit", 256));
-  for (int k = 0; k < 64; k++) chx_model_add_line(WaitSnoopBase + 2 * k);
+  for (int k = 0; k < 64; k++)
+  for (int bank = 0; bank < banks; bank++) chx_model_add_line(WaitSnoopBase + 2 * k + bank);
   axi.watchdog_cycles = 100000;
   sys_start();
   sys_mode_change(0, WaitStreamBase, WaitStreamBase + StreamLines - 1, MODE_STREAM, 1'b1);
 
-  tb_info("make the snooped lines of bank 0 and 32 lines of bank 1 modified");
-  for (int k = 0; k < 64; k++) warm.push_back(WaitSnoopBase + 2 * k);
+  tb_info($sformatf("make the snooped lines of %0d banks and 32 lines of bank 1 modified", banks));
+  for (int k = 0; k < 64; k++)
+  for (int bank = 0; bank < banks; bank++) warm.push_back(WaitSnoopBase + 2 * k + bank);
   for (int k = 0; k < 32; k++) warm.push_back(WaitHitBase + 2 * k + 1);
   foreach (warm[i]) axi.issue(sys_burst(1'b1, warm[i], 0, 100, i % AXI_IDS));
   axi.wait_idle();
@@ -579,24 +594,24 @@ task automatic test_wait_merge_pull();
     // Hold the fills, then join each with two partial writes
     void'(chx_model_set("snoop_permille", 0));
     axi.wait_idle();
-    tb_info($sformatf("round %0d: %0d read misses of bank 0 held, each joined by two partial writes",
-                      round, Fills));
+    tb_info($sformatf("round %0d: %0d read misses held, each joined by two partial writes", round,
+                      Fills));
     for (int j = 0; j < Fills; j++) begin
-      longint line = WaitMergeBase + 2 * longint'(round * Fills + j);
+      longint line = WaitMergeBase + 2 * longint'(round * Fills + j) + j % banks;
       void'(chx_model_set("hold_go", int'(line)));
       void'(chx_model_set("hold_data", int'(line)));
       axi.issue(sys_burst(1'b0, line, 0, 0, j));
     end
     repeat (100) @(posedge clk);
     for (int j = 0; j < 2 * Fills; j++) begin
-      axi_burst burst = sys_burst(1'b1, WaitMergeBase + 2 * longint'(round * Fills + j % Fills), 0,
-                                  0, 16 + j % 16);
+      axi_burst burst = sys_burst(1'b1, WaitMergeBase + 2 * longint'(round * Fills + j % Fills) +
+                                  longint'(j % Fills % banks), 0, 0, 16 + j % 16);
       axi.issue(burst);
       round_merges.push_back(burst);
       merges.push_back(burst);
     end
 
-    // Storm on bank 0 with uncached writes and bank 1 write hits streaming, then the fills
+    // Storm with uncached writes and bank 1 write hits streaming, then the fills
     void'(chx_model_set("snoop_permille", 1000));
     repeat (100) @(posedge clk);
     while (index < 20000) begin
@@ -606,8 +621,9 @@ task automatic test_wait_merge_pull();
       if (index == 200 + 7 * round) begin
         tb_info("fills released");
         for (int j = 0; j < Fills; j++) begin
-          void'(chx_model_set("release_go", int'(WaitMergeBase + 2 * (round * Fills + j))));
-          void'(chx_model_set("release_data", int'(WaitMergeBase + 2 * (round * Fills + j))));
+          longint line = WaitMergeBase + 2 * longint'(round * Fills + j) + j % banks;
+          void'(chx_model_set("release_go", int'(line)));
+          void'(chx_model_set("release_data", int'(line)));
         end
         released = cycle;
       end
@@ -617,8 +633,12 @@ task automatic test_wait_merge_pull();
         uncached++;
       end
       if (index % 2 == 0 && axi.write_pending.size() < 4)
-        axi.issue(sys_burst(1'b1, WaitHitBase + 2 * longint'(index / 2 % 32) + 1, 0, 100,
-                            48 + index / 2 % 15));
+        axi.issue(sys_burst(1'b1, WaitHitBase + 2 * longint'(index / 2 % 32) + 1, 0,
+                            both_banks ? 0 : 100, 48 + index / 2 % 15));
+      if (both_banks && index % 8 == 4 && axi.write_pending.size() < 5) begin
+        axi.issue(sys_burst(1'b1, WaitMergeBase + 40'h1_0000 + 2 * misses, 0, 0, 40 + misses % 8));
+        misses++;
+      end
       index++;
       @(posedge clk);
     end
@@ -637,8 +657,8 @@ task automatic test_wait_merge_pull();
   sys_wait_model_idle(20000);
   sys_flush(SysWaitLimit);
   sys_wait_model_idle(20000);
-  $display("MEASURE sys_wait_merge_pull_merge_latency_max_cycles %0d", merge_longest);
-  $display("MEASURE sys_wait_merge_pull_uncached_writes %0d", uncached);
+  $display("MEASURE %s_merge_latency_max_cycles %0d", name, merge_longest);
+  $display("MEASURE %s_uncached_writes %0d", name, uncached);
   $display("MEASURE port_snoop_response_max_cycles %0d", host.snoop_latency_max);
   if (host.snoop_latency_max > 40)
     tb_error($sformatf("snoop response after %0d cycles, the specification's bound is 40",
