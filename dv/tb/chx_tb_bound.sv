@@ -49,12 +49,19 @@ module chx_tb_bound
   localparam longint TrackerRound = 60 * (TRK_ENTRIES - 1 + 3 + 1);
   localparam longint HostQueue = 700;
 
+  // Resource waits: a waiter waits out at most WaiterTurns turns of the bank, and a new line is
+  // held at its bank for at most HeldTurns turns
+  localparam longint WaiterTurns = TRK_ENTRIES;
+  localparam longint HeldTurns = 321;
+
+  // Entries a direction of a bank gets in a window, with silent clean victims or not
+  localparam longint ShareSilent = 25;
+  localparam longint ShareClean = 13;
+
   // Conditions the specification's bound does not cover
   typedef enum int {
-    OutsideReady,
     OutsideWData,
     OutsideDrain,
-    OutsideCleanPolicy,
     OutsideIllegalHost,
     OutsideCount
   } outside_e;
@@ -73,6 +80,9 @@ module chx_tb_bound
     int unsigned same_line_ops;
     int unsigned line_ops_max;
     longint deferred_start;
+    longint stalled_start;
+    longint clean_start;
+    bit clean_at_open;
     longint outside_start[OutsideCount];
     bit noted;
   } access_t;
@@ -96,10 +106,16 @@ module chx_tb_bound
   int unsigned granted_lines[longint];
   longint snoops_deferred;
 
+  // Cycles in which RVALID or BVALID waited for its ready (S)
+  longint stalled_cycles;
+
+  // Cycles with a clean-victim policy other than silent
+  longint clean_cycles;
+  bit clean_policy_set;
+
   // Cycles in which a condition outside the bound held
   longint outside_cycles[OutsideCount];
   bit drain_active;
-  bit clean_policy_set;
   bit irq_q;
 
   // Results
@@ -110,6 +126,8 @@ module chx_tb_bound
   longint slowest_latency = -1;
   access_t slowest_access;
   longint slowest_deferred;
+  longint slowest_stalled;
+  bit slowest_clean;
   int slowest_outside = -1;
   real closest_ratio = -1.0;
   longint closest_latency;
@@ -117,28 +135,39 @@ module chx_tb_bound
   access_t over_access[$];
   longint over_latency[$];
   longint over_deferred[$];
+  longint over_stalled[$];
+  bit over_clean[$];
 
   // Access completion bound, in cycles from t0 (the AR handshake, or for a write the later of
   // its AW and its last W beat) to the last R beat or the B
   function automatic longint access_bound(input access_t access, input longint host_latency,
-                                          input longint credit_gap, input longint deferred);
+                                          input longint credit_gap, input longint deferred,
+                                          input longint stalled, input bit clean);
     longint lines = access.lines;
     longint queued = longint'(access.older_lines) + lines;
     longint joined = access.same_line_ops;
     longint per_line = access.line_ops_max == 0 ? 1 : access.line_ops_max;
     longint round_trip = host_latency + 128 * credit_gap + HostQueue;
-    longint window = per_line * (round_trip + 2 * TrackerRound) + deferred * TrackerRound;
+    longint turn = 4 * round_trip + (198 + deferred) * TrackerRound + 474;
+    longint waiter = WaiterTurns * (turn + 2);
+    longint held = HeldTurns * (turn + 2);
+    longint window = per_line * (round_trip + 2 * TrackerRound) + deferred * TrackerRound + waiter;
     longint output_wait = access.is_write ? 64 : 64 * lines;
-    return 100 + 160 * queued + ((queued + 24) / 25) * window + (2 + joined) * round_trip +
-        (3 + 2 * joined + deferred) * TrackerRound + output_wait;
+    longint share = clean ? ShareClean : ShareSilent;
+    return 100 + 160 * queued + ((queued + share - 1) / share) * window + queued * held + waiter +
+        (2 + joined) * round_trip + (3 + 2 * joined + deferred) * TrackerRound + output_wait +
+        stalled;
+  endfunction
+
+  // Whether a clean-victim policy other than silent was set while the access was open
+  function automatic bit clean_during(input access_t access);
+    return access.clean_at_open || clean_cycles != access.clean_start;
   endfunction
 
   function automatic string outside_name(input int which);
     case (which)
-      OutsideReady: return "RREADY or BREADY low";
       OutsideWData: return "WVALID low with W beats owed";
       OutsideDrain: return "a mode change or flush";
-      OutsideCleanPolicy: return "a clean-victim policy other than silent";
       default: return "an illegal host";
     endcase
   endfunction
@@ -203,6 +232,7 @@ module chx_tb_bound
     foreach (access.line[k]) own[access.line[k]] = 1'b1;
     access.t0 = cycle;
     access.started = 1'b1;
+    access.stalled_start = stalled_cycles;
     access.older_lines = 0;
     access.same_line_ops = 0;
     if (access.line_ops_max < line_ops_max) access.line_ops_max = line_ops_max;
@@ -252,7 +282,8 @@ module chx_tb_bound
     if (!complete && host_oldest_open_i >= 0 && cycle - host_oldest_open_i > latency_used)
       latency_used = cycle - host_oldest_open_i;
     bound = access_bound(access, latency_used, host_credit_gap_i,
-                         snoops_deferred - access.deferred_start);
+                         snoops_deferred - access.deferred_start,
+                         stalled_cycles - access.stalled_start, clean_during(access));
     outside = outside_first(access);
     if (complete) begin
       accesses_done++;
@@ -260,6 +291,8 @@ module chx_tb_bound
         slowest_latency = latency;
         slowest_access = access;
         slowest_deferred = snoops_deferred - access.deferred_start;
+        slowest_stalled = stalled_cycles - access.stalled_start;
+        slowest_clean = clean_during(access);
         slowest_outside = outside;
       end
       if (outside >= 0) begin
@@ -282,6 +315,8 @@ module chx_tb_bound
       over_access.push_back(access);
       over_latency.push_back(latency);
       over_deferred.push_back(snoops_deferred - access.deferred_start);
+      over_stalled.push_back(stalled_cycles - access.stalled_start);
+      over_clean.push_back(clean_during(access));
     end
     if (access.noted) return 1'b1;
     state = "still open after";
@@ -311,7 +346,8 @@ module chx_tb_bound
     if (host_oldest_open_i >= 0 && cycle - host_oldest_open_i > latency_used)
       latency_used = cycle - host_oldest_open_i;
     return access.t0 + access_bound(access, latency_used, host_credit_gap_i,
-                                    snoops_deferred - access.deferred_start);
+                                    snoops_deferred - access.deferred_start,
+                                    stalled_cycles - access.stalled_start, clean_during(access));
   endfunction
 
   task automatic judge_open(input int id);
@@ -333,6 +369,8 @@ module chx_tb_bound
     access.beats = 0;
     access.line_ops_max = 0;
     access.deferred_start = snoops_deferred;
+    access.clean_start = clean_cycles;
+    access.clean_at_open = clean_policy_set;
     access.noted = 1'b0;
     for (int which = 0; which < OutsideCount; which++)
     access.outside_start[which] = outside_cycles[which];
@@ -358,10 +396,9 @@ module chx_tb_bound
   // Track the conditions outside the bound
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (axi_r_ready_i !== 1'b1 || axi_b_ready_i !== 1'b1) outside_cycles[OutsideReady]++;
       if (w_order_id.size() != 0 && axi_w_valid_i !== 1'b1) outside_cycles[OutsideWData]++;
       if (drain_active) outside_cycles[OutsideDrain]++;
-      if (clean_policy_set) outside_cycles[OutsideCleanPolicy]++;
+      if (clean_policy_set) clean_cycles++;
       if (chx_model_stat("host_violations_expected", 0) != 0)
         outside_cycles[OutsideIllegalHost]++;
 
@@ -422,6 +459,10 @@ module chx_tb_bound
     if (!rst_ni) begin
       clear_all();
     end else begin
+      if ((axi_r_valid_i === 1'b1 && axi_r_ready_i !== 1'b1) ||
+          (axi_b_valid_i === 1'b1 && axi_b_ready_i !== 1'b1))
+        stalled_cycles++;
+
       if (axi_ar_valid_i === 1'b1 && axi_ar_ready_i === 1'b1) begin
         automatic access_t access = open_access(1'b0, axi_ar_i);
         take_t0(access);
@@ -483,10 +524,11 @@ module chx_tb_bound
     string reason;
     for (int id = 0; id < AXI_IDS; id++) judge_open(id);
     foreach (over_access[n]) begin
-      longint bound = access_bound(over_access[n], latency, host_credit_gap_i, over_deferred[n]);
+      longint bound = access_bound(over_access[n], latency, host_credit_gap_i, over_deferred[n],
+                                   over_stalled[n], over_clean[n]);
       if (over_latency[n] > bound)
         tb_error($sformatf(
-                 "access bound: %s started in cycle %0d completed after %0d cycles, bound %0d (L %0d, C %0d, Q %0d, J %0d, M %0d, D %0d)",
+                 "access bound: %s started in cycle %0d completed after %0d cycles, bound %0d (L %0d, C %0d, Q %0d, J %0d, M %0d, D %0d, S %0d)",
                  describe(over_access[n]),
                  over_access[n].t0,
                  over_latency[n],
@@ -496,7 +538,8 @@ module chx_tb_bound
                  over_access[n].older_lines,
                  over_access[n].same_line_ops,
                  over_access[n].line_ops_max,
-                 over_deferred[n]
+                 over_deferred[n],
+                 over_stalled[n]
                  ));
     end
     for (int id = 0; id < AXI_IDS; id++) begin
@@ -509,7 +552,8 @@ module chx_tb_bound
     if (slowest_latency >= 0) begin
       $display("MEASURE access_latency_max_cycles %0d", slowest_latency);
       $display("MEASURE access_latency_max_bound_cycles %0d",
-               access_bound(slowest_access, latency, host_credit_gap_i, slowest_deferred));
+               access_bound(slowest_access, latency, host_credit_gap_i, slowest_deferred,
+                            slowest_stalled, slowest_clean));
       if (slowest_outside >= 0)
         reason = {", outside the bound with ", outside_name(slowest_outside)};
       tb_info($sformatf("access bound: slowest access %s in %0d cycles%s", describe(slowest_access),
@@ -517,7 +561,7 @@ module chx_tb_bound
     end
     $display("MEASURE access_bound_checked %0d", accesses_checked);
     if (accesses_checked != 0) begin
-      $display("MEASURE access_bound_ratio_max %0.4f", closest_ratio);
+      $display("MEASURE access_bound_ratio_max %0.3e", closest_ratio);
       tb_info($sformatf(
               "access bound: %0d of %0d accesses checked, the closest in %0d cycles against %0d",
               accesses_checked,
@@ -544,7 +588,8 @@ module chx_tb_bound
     longint bound;
     if (!access.started || outside_first(access) >= 0) return;
     bound = access_bound(access, host_latency_max_i, host_credit_gap_i,
-                         snoops_deferred - access.deferred_start);
+                         snoops_deferred - access.deferred_start,
+                         stalled_cycles - access.stalled_start, clean_during(access));
     if (latency > bound)
       tb_error($sformatf(
                "access bound: %s started in cycle %0d still open after %0d cycles, bound %0d (L %0d, C %0d)",
