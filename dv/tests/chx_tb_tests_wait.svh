@@ -25,6 +25,10 @@ localparam longint WaitHitBase = WaitBase + 40'h50_0000;
 localparam longint WaitMergeBase = WaitBase + 40'h60_0000;
 localparam longint WaitPoolBase = WaitBase + 40'h70_0000;
 
+// Grant states of the model, which its rdshared_grant setting takes plus one
+localparam int WaitGrantS = 1;
+localparam int WaitGrantE = 2;
+
 // Requests seen at the port while the watch is on, in order
 bit wait_watch;
 longint wait_request_line[$];
@@ -128,12 +132,13 @@ endtask
 // waits, and younger read misses to the same set keep coming while the host releases one fill
 // at a time, oldest first. Two younger misses arrive as each grant reaches the port, so they
 // meet the freed way, and eight more wait beside the old one. The old read must win a way
-// before its completion bound passes.
+// before its completion bound passes. The rounds go on for at least 16.
 task automatic test_wait_set_ways();
   localparam int Set = 5;
   localparam int Waiting = 8;
   localparam int Racers = 2;
   localparam int YoungerMax = 3000;
+  localparam int MinRounds = 16;
   longint old_line = wait_line(WAYS, Set, 0);
   longint held[$];
   axi_burst old;
@@ -176,7 +181,8 @@ task automatic test_wait_set_ways();
 
   // Stream younger misses and free one way a round
   tb_info($sformatf("younger misses, %0d racing each freed way and %0d waiting", Racers, Waiting));
-  while (old.done_cycle == 0 && next_tag + Racers + Waiting < WAYS + 1 + YoungerMax) begin
+  while ((old.done_cycle == 0 || rounds < MinRounds) &&
+         next_tag + Racers + Waiting < WAYS + 1 + YoungerMax) begin
     int waiting = 0;
     longint release_cycle = cycle;
     if (held.size() != 0) begin
@@ -243,11 +249,13 @@ endtask
 // and once 8 evictions are held every free entry is gone while the victim buffer has room.
 //
 // Then the host answers one held write-pull a round, the oldest first, and two younger write
-// misses race for the entry each answer frees.
+// misses race for the entry each answer frees. The rounds go on for at least 24, so the held
+// state is reached even when the old miss is served at once.
 task automatic test_wait_victims(input bit entries);
   localparam int Waiting = 8;
   localparam int Racers = 2;
   localparam int TagsMax = 600;
+  localparam int MinRounds = 24;
   localparam int HeldReads = TRK_ENTRIES - TRK_EVICT_RESERVE - 4 * WAYS;
   string name = entries ? "sys_wait_evict_entries" : "sys_wait_victim_buffer";
   int set_of[2];
@@ -362,7 +370,8 @@ task automatic test_wait_victims(input bit entries);
   // One held answer a round: a fill while fewer than 8 evictions are held, else a write-pull
   tb_info($sformatf("younger write misses, %0d racing each freed entry and %0d waiting", Racers,
                     Waiting));
-  while (old.done_cycle == 0 && next_tag + (Racers + Waiting) / 2 + 1 < TagsMax) begin
+  while ((old.done_cycle == 0 || rounds < MinRounds) &&
+         next_tag + (Racers + Waiting) / 2 + 1 < TagsMax) begin
     int waiting = 0;
     longint release_cycle = cycle;
     longint line = -1;
@@ -475,10 +484,11 @@ function automatic longint wait_evictions_sent();
 endfunction
 
 // Clean victims under CLEAN_NODATA and then CLEAN_E_DATA. Every way of 32 sets is filled with
-// clean lines (the host grants S or E), and then read and write misses with new tags stream
-// into those sets against a host that answers after 300 to 400 cycles, so each miss evicts a
-// clean line and the evictions without data are not held back by the victim buffer. The
-// first access of each stream is the old one.
+// clean lines, and then read and write misses with new tags stream into those sets against a
+// host that answers after 300 to 400 cycles. The host grants every read S or E in turns of 16
+// reads and never I, so no way is left invalid, every miss evicts a line with a message, and
+// the evictions without data are not held back by the victim buffer. The first access of each
+// stream is the old one.
 task automatic test_wait_clean_policy();
   localparam int Sets = 32;
   localparam int Misses = 320;
@@ -486,7 +496,7 @@ task automatic test_wait_clean_policy();
   int policies[2] = '{CLEAN_NODATA, CLEAN_E_DATA};
   string names[2] = '{"nodata", "e_data"};
 
-  sys_model(0, 0, 2, 20, 1);
+  sys_model(0, 0, 2, 20, 0);
   foreach (policies[p])
   for (int k = 0; k < Sets; k++)
   for (int tag = 0; tag < Tags; tag++)
@@ -506,11 +516,13 @@ task automatic test_wait_clean_policy();
     void'(chx_model_set("latency_max", 20));
     tb_info($sformatf("clean policy %s: fill every way of %0d sets with clean lines", names[p],
                       Sets));
-    for (int tag = 0; tag < WAYS; tag++)
-    for (int k = 0; k < Sets; k++)
-    axi.issue(sys_burst(1'b0, wait_line(tag, 40 * p + k / 2, k % 2) + WaitCleanBase - WaitBase, 0,
-                        0, (tag * Sets + k) % AXI_IDS));
-    axi.wait_idle();
+    for (int tag = 0; tag < WAYS; tag++) begin
+      void'(chx_model_set("rdshared_grant", 1 + (tag % 2 == 0 ? WaitGrantS : WaitGrantE)));
+      for (int k = 0; k < Sets; k++)
+      axi.issue(sys_burst(1'b0, wait_line(tag, 40 * p + k / 2, k % 2) + WaitCleanBase - WaitBase,
+                          0, 0, (tag * Sets + k) % AXI_IDS));
+      axi.wait_idle();
+    end
 
     tb_info($sformatf("%0d misses into the sets against a host 300 to 400 cycles away", Misses));
     void'(chx_model_set("latency_min", 300));
@@ -524,6 +536,9 @@ task automatic test_wait_clean_policy();
       axi_burst burst = sys_burst(is_write, line, 0, 100, issued == 0 ? WaitOldId :
                                   issued % WaitOldId);
       while (axi.pending_count() >= 2 * AXI_RD_OUTSTANDING - 32) @(posedge clk);
+      if (issued % 16 == 0)
+        void'(chx_model_set("rdshared_grant",
+                            1 + (issued / 16 % 2 == 0 ? WaitGrantS : WaitGrantE)));
       axi.issue(burst);
       if (issued == 0) old = burst;
       else younger.push_back(burst);
@@ -539,8 +554,8 @@ task automatic test_wait_clean_policy();
              wait_evictions_open_max);
     tb_info($sformatf("clean policy %s: %0d misses and %0d evictions in %0d cycles", names[p],
                       Misses, wait_evictions_sent() - evictions, cycle - start_cycle));
-    if (wait_evictions_sent() - evictions < Misses / 2)
-      tb_error($sformatf("only %0d evictions for %0d misses into full sets",
+    if (wait_evictions_sent() - evictions != Misses)
+      tb_error($sformatf("%0d evictions for %0d misses into sets with every way valid",
                          wait_evictions_sent() - evictions, Misses));
     wait_report($sformatf("sys_wait_clean_policy_%s", names[p]), old, younger);
   end
