@@ -562,3 +562,127 @@ proposal as the rows say.
        their patterns.
      - ``chx_tracker_limit`` proof (4 entries, reserve of 2, pass);
        ``share_port_parity``, ``share_offer_refill`` (pass)
+   * - R47
+     - The first rule for ordered resource waiters shared one limit of live
+       evictions between both banks while the allocation turn orders
+       waiters inside one bank, so under ``CLEAN_NODATA`` a stream of bank-1
+       misses could take every freed eviction slot ahead of a bank-0 holder.
+     - high
+     - Each bank counts its own open evictions and its eviction offer is
+       withheld at 31, so at most 32 a bank are open and only the bank's
+       own holder and drain walk compete for its offer.
+     - ``a_evict_live_count``, ``a_evict_live_limit`` in every top-level
+       test; ``sys_evict_thrash_clean_nodata``, ``sys_wait_clean_policy``
+       (pass). The directed two-bank case is not written.
+   * - R48
+     - One resource waiter refused every allocation of its bank, which
+       made all misses of the bank go one at a time.
+     - medium
+     - A failed retry of the turn holder records what it lacked (the ways
+       of its set, an eviction entry, a victim buffer entry), and only
+       allocations that would take one of those are refused.
+     - ``a_turn_only_holder_allocates``; the tag pipe unit testbench's own
+       model of waiters, turn and held classes (``tag_pipe_scarce`` and
+       the other tag pipe unit tests, pass); fill-rate tests (pass)
+   * - R49
+     - Holding every new operation to the holder's set stalled a whole
+       read or write direction of the port, hits included.
+     - medium
+     - Only new operations to the lines that the set held at the holder's
+       failed retry are held at the bank grant. Each such line has a live
+       entry, so the operation would only have joined it.
+     - ``a_hold_keeps_lines``, ``a_hold_with_turn``; the tag pipe unit
+       testbench's model of the held lines (pass)
+   * - R50
+     - The turn time left out an upgrade sent from a locking entry's list
+       and the deferred snoops of the locking entries.
+     - low
+     - The turn time H gains R + G and D G, and a failed retry for each of
+       the three resource classes.
+     - ``doc/interface.rst``; ``a_waiter_bound`` computed from the same
+       terms
+   * - R51
+     - An entry could wait for a resource again after every refill, while
+       the entry life counted one wait.
+     - medium
+     - A replay whose own way is invalid takes that way without a turn, so
+       an entry that holds a way never waits for a resource again. A
+       remainder is listed: each list operation can send a new request on
+       its own way, which the turn time covers only for host latencies up
+       to about 58,000 cycles.
+     - tag pipe unit testbench (own-way victim check); ``a_turn_only_holder_allocates``
+   * - R52
+     - The turn seemed to reach the tracker only with a bank result, so a
+       handoff in a quiet bank could wait for an unrelated resolve.
+     - low
+     - The bank's result register carries the turn in every cycle.
+     - ``a_turn_given``, ``a_turn_is_waiter``; the tag pipe unit testbench
+       compares the turn every cycle (pass)
+   * - R53
+     - A limit of 16 live evictions would cut clean-victim fills to about a
+       third of the measured rate.
+     - medium
+     - The limit is 32 a bank, and the bound's share figure becomes 13
+       under ``CLEAN_NODATA`` and ``CLEAN_E_DATA``.
+     - ``sys_evict_thrash_clean_nodata`` (0.215 fills a cycle, pass)
+   * - R54
+     - A wait for a line in transition cannot arise under one entry a
+       line, so the line-waiter class named in the rule was undefined.
+     - low
+     - The decision stays in resolve as a guard and takes no part in the
+       turn. The architecture says it does not arise in normal operation.
+     - ``doc/architecture.rst``
+   * - R55
+     - Two checker definitions could fire falsely or hide a deadlock.
+     - low
+     - The eviction count covers open eviction transactions only, and the
+       turn checker looks only at allocations of accelerator operations.
+     - ``a_evict_live_count``, ``a_turn_only_holder_allocates`` (pass)
+   * - R56
+     - The interface named internal quantities, and the new bound is too
+       loose for any test to reach.
+     - low
+     - The interface gives R, G, H, W and N as constants of L, C and D. The
+       checkers report the longest resource wait of each test, and the
+       starvation tests report how many younger accesses finished first.
+     - ``chx_tb_bound`` (T + S on every access); ``sys_wait_set_ways``,
+       ``sys_wait_victim_buffer``, ``sys_wait_evict_entries`` (pass, no
+       younger access first)
+   * - R57
+     - The write data buffer port's favour bits counted refusals a bank and
+       slot, so a merge replay alternating with a deferred write in slot 18
+       could be refused in every period.
+     - high
+     - No write is deferred into slot 18 while a tracker operation refused
+       the port in slot 18 waits, so that operation is offered again in
+       the next slot 18.
+     - ``chx_axi_wdb_share`` proof (granted within 4 share periods, fails at
+       3, pass); ``chx_axi_wdb_arb`` proof (pass)
+   * - R58
+     - The bank figures were proved with the port granting every share
+       request, which it cannot do when both banks' share slots meet.
+     - medium
+     - The tracker figure is proved again with the real port arbiter (4
+       periods). The new-operation figure is taken up with the slot 19 rule
+       (R62 onward).
+     - ``chx_axi_wdb_share`` proof (pass)
+   * - R59
+     - The port proposal said fills do not use the port, against the
+       architecture.
+     - low
+     - The text says that fills of write misses and write replays read the
+       port.
+     - fill-rate tests (pass)
+   * - R60
+     - The share outputs to the port must be the terms that the bank
+       arbiter itself uses, or the cycle a storm starts or ends is
+       treated differently on the two sides.
+     - low
+     - The outputs are the arbiter's own share-slot terms, not registered
+       copies. The favour bits and the pull's loss count are reset.
+     - ``chx_axi_wdb_share`` proof asserts the equality
+   * - R61
+     - Wording of the port arbitration text.
+     - low
+     - Text corrected.
+     - ``doc/architecture.rst``
