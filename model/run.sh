@@ -46,6 +46,9 @@ runs=(
   "bank_live_recheck_off;chx_bank;LIVE_RECHECK=false;;fail:joined a freed entry;"
   "bank_cam_fold_off;chx_bank;CAM_FOLD=false;;fail:performed out of order|second host transaction|lookup of a line being evicted;"
   "bank_free_hold_off;chx_bank;FREE_HOLD=false;;fail:joined a freed entry;"
+  "reserve;chx_reserve;;;pass;waiter is passed over|refused"
+  "reserve_unordered;chx_reserve;ORDER_CHECK=true;;fail:a waiter is passed over at most its bound;refused"
+  "reserve_ordered;chx_reserve;ORDER_CHECK=true WAITER_ORDER=true;;pass;waiter is passed over|refused"
 )
 
 passed=0
