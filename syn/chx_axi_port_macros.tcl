@@ -9,6 +9,20 @@ set core [$block getCoreArea]
 # Grid of the M4 and M5 tracks, which the macro origins must keep so every pin sits on a track
 set track_grid [ord::microns_to_dbu 0.048]
 
+# Leave 0.8 um between stacked macros whose height is not a whole number of tracks. Rounding
+# the pitch up to the grid alone left the write buffer macros 0.032 um apart, and the router
+# flagged M4 spacing between their obstructions.
+set stack_gap [ord::microns_to_dbu 0.8]
+
+proc macro_pitch {master} {
+  global track_grid stack_gap
+  set height [$master getHeight]
+  if {$height % $track_grid == 0} {
+    return $height
+  }
+  return [expr {(($height + $stack_gap + $track_grid - 1) / $track_grid) * $track_grid}]
+}
+
 # Strip between the macro edge and its M4 obstruction, which holds the pins
 set pin_strip [ord::microns_to_dbu 0.1]
 set via_layer [[$block getTech] findLayer M5]
@@ -67,11 +81,10 @@ foreach members $columns {
   set x [expr {[$core xMin] + ($index + 1) * $channel + $index * $column_width}]
   set x [expr {($x / $track_grid) * $track_grid}]
 
-  # Round every macro pitch up to the track grid
+  # Sum the pitches of the column
   set height 0
   foreach member $members {
-    set pitch [[[lindex $member 1] getMaster] getHeight]
-    incr height [expr {(($pitch + $track_grid - 1) / $track_grid) * $track_grid}]
+    incr height [macro_pitch [[lindex $member 1] getMaster]]
   }
   set y [expr {[$core yMin] + ([$core dy] - $height) / 2}]
   set y [expr {($y / $track_grid) * $track_grid}]
@@ -82,8 +95,7 @@ foreach members $columns {
     set master [$inst getMaster]
     place_macro -macro_name [$inst getName] \
       -location [list [ord::dbu_to_microns $x] [ord::dbu_to_microns $y]] -orientation R0 -exact
-    set pitch [$master getHeight]
-    incr y [expr {(($pitch + $track_grid - 1) / $track_grid) * $track_grid}]
+    incr y [macro_pitch $master]
   }
   # Keep M5 off the pin strip so every pin is reached along M4 from the west. With an M5 track
   # over the pins the router dropped a via onto each pin, and the vias shorted on that track
