@@ -5,8 +5,10 @@ module chx_axi_wdb_share_props
 #(
     parameter int unsigned BOUND = 6,
     parameter int unsigned TRACKER_PERIODS = 4,
+    parameter int unsigned TRACKER_CYCLES = 80,
     localparam int unsigned WaitWidth = $clog2(BOUND + 2),
-    localparam int unsigned PeriodWidth = $clog2(TRACKER_PERIODS + 2)
+    localparam int unsigned PeriodWidth = $clog2(TRACKER_PERIODS + 2),
+    localparam int unsigned CycleWidth = $clog2(TRACKER_CYCLES + 2)
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -255,17 +257,24 @@ module chx_axi_wdb_share_props
   // Count the share periods that end while a new or tracker operation is held back
   logic                   period_end;
   logic [PeriodWidth-1:0] tracker_wait_q;
+  logic [CycleWidth-1:0]  tracker_cycles_q;
 
   assign period_end = snoop_waiting && (share_q == ShareWidth'(BANK_SHARE_PERIOD - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tracker_wait_q <= '0;
+      tracker_cycles_q <= '0;
     end else begin
       if (!tracker_request_i || grant_tracker) begin
         tracker_wait_q <= '0;
       end else if (period_end && (tracker_wait_q != '1)) begin
         tracker_wait_q <= tracker_wait_q + 1'b1;
+      end
+      if (!tracker_request_i || grant_tracker) begin
+        tracker_cycles_q <= '0;
+      end else if (snoop_waiting && (tracker_cycles_q != '1)) begin
+        tracker_cycles_q <= tracker_cycles_q + 1'b1;
       end
     end
   end
@@ -274,6 +283,7 @@ module chx_axi_wdb_share_props
   always_comb begin
     if (rst_ni) begin
       assert (tracker_wait_q <= PeriodWidth'(TRACKER_PERIODS));
+      assert (tracker_cycles_q < CycleWidth'(TRACKER_CYCLES));
     end
   end
 
