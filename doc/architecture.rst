@@ -345,10 +345,15 @@ gives these bounds, counted in cycles in which a snoop waits:
 The port does not grant every share request, because the two banks' share
 slots can meet. With the port's arbiter in place of that condition (the proof
 of ``chx_axi_wdb_share``, with a free second bank and a free pull), a tracker
-operation, a replay that may merge included, is granted within 4 periods. New
-operations have no proved figure with the port in place, because a tracker
-operation refused in slot 18 takes slot 19 even in the periods that give slot
-19 to new operations.
+operation, a replay that may merge included, is granted within 4 periods and
+within 80 cycles in which a snoop waits. New operations have no proved figure
+with the port in place, because a tracker operation refused in slot 18 takes
+slot 19 even in the periods that give slot 19 to new operations. Keeping that
+slot for new operations does not give them one either. The bank's slot 19
+requests in the tracker periods then win the pair bit that a new write loses
+in the new-operation periods, so the port can refuse the write in every slot
+it reaches. A write that may merge can be refused in every deferred slot 18 in
+the same way, because tracker work wins slot 18 in the periods between.
 
 The completion bound of :doc:`interface` ("Access completion bound") is
 built on these figures. A line of an access reaches its bank after the older
@@ -361,10 +366,11 @@ a bank's reads and writes take its offer in turn, so a direction of either
 bank gets at least 25 of them, or 13 under ``CLEAN_NODATA`` and
 ``CLEAN_E_DATA``. Each
 tracker operation of the access's own entry waits for at most one operation
-of every other entry of the bank and the three already queued, 60 cycles
-each (the round G of 7,860 cycles). The access's own request, a wait for an
-eviction to free a victim buffer or eviction entry, and each older
-operation on its line add a host round trip and a round. A wait for a way,
+of every other entry of the bank and the three already queued, 80 cycles
+each with the port in place (the round G of 10,480 cycles). The access's own
+request, a wait for an eviction to free a victim buffer or eviction entry,
+and each older operation on its line add a host round trip and a round. A
+wait for a way,
 an eviction entry or a victim buffer entry takes the turns of at most 127
 other waiters of the bank and its own (see `Resource waiters`_), and an
 operation held behind a turn holder's set waits for at most 321 turns. R then

@@ -714,7 +714,7 @@ valid no later than t0 + T + S, with
    T = 100 + 160 (Q + n) + \lceil (Q + n) / P \rceil \Lambda + (Q + n) N + W
        + (2 + J) R + (3 + 2J + D) G + O
 
-where R = L + 128 C + 700, G = 7,860, H = 4R + (198 + D) G + 474,
+where R = L + 128 C + 700, G = 10,480, H = 4R + (198 + D) G + 474,
 W = 128 (H + 2), N = 321 (H + 2) and Λ = M (R + 2G) + D G + W. For a write,
 t0 is the later of the AW handshake and the handshake of A's last W beat.
 
@@ -759,9 +759,10 @@ be held while its bank waits for a way of its set (see :doc:`architecture`,
 
 The bound holds under every clean-victim policy and whatever RREADY and BREADY
 do, while the W beats of each write arrive without gaps from its AW and no
-mode change, flush or reset takes place. One case is not covered yet: a
-replay that may merge while the uncached write pull takes the write data
-buffer port in slot 18 of every share period (see :doc:`known_issues`).
+mode change, flush or reset takes place. One case is not covered yet:
+while snoops wait at both banks, the write data buffer port can refuse a new
+write, or a write that may merge, in every share slot that the write reaches,
+so its line has no 160-cycle figure (see :doc:`known_issues`).
 
 The port stops issuing lines of a direction while its next line is held by
 its bank. A line is held only when every way of its set is taken by
@@ -771,5 +772,5 @@ takes a way or stops waiting.
 
 Note that the bound is loose, because it assumes that every tracker entry of
 the bank has work ready ahead of A's and that every wait list operation of a
-set waits a full round. For L = 201, C = 0 and D = 0, H is about 1.6 million
-cycles and W about 200 million.
+set waits a full round. For L = 201, C = 0 and D = 0, H is about 2.1 million
+cycles and W about 266 million.

@@ -196,8 +196,9 @@ the requirements ask for but that has not been done is listed as well.
        other period, the banks' offers are refilled in turn, and
        :doc:`interface` gives a completion bound, which the testbench checks
        on every access of every top-level test (``chx_tb_bound``). The
-       bound is loose (about 42,000 cycles for a lone one-line access with a
-       201-cycle host), because it lets every other tracker entry of the
+       bound is loose (about 55,000 cycles for a lone one-line access with a
+       201-cycle host, leaving out the W and N terms, each of which alone
+       exceeds 200 million), because it lets every other tracker entry of the
        bank have an operation ahead of the access's own, so it catches a
        hang but not a slow access. The slowest access measured,
        5,034 cycles in ``sys_snoop_latency_one_bank_575982``, reached 0.023
@@ -211,9 +212,11 @@ the requirements ask for but that has not been done is listed as well.
      - A miss that waits for a way, a victim buffer entry or an eviction entry
        can lose the freed resource to a younger miss again and again, because
        waiters have no order. Under ``CLEAN_NODATA`` and ``CLEAN_E_DATA``
-       evictions without data can hold every entry. A replay that may merge
-       is granted only in slot 18, so an uncached write pull that takes the
-       write data buffer port in that slot in every period holds it back.
+       evictions without data can hold every entry. While snoops wait at
+       both banks, the write data buffer port can refuse a new write in
+       every slot 19 it reaches and a write that may merge in every deferred
+       slot 18, because the bank's tracker work wins the same pair bits in
+       the periods between.
        Each of these can keep an access waiting without a bound, so release
        1.0 is not claimed. The bound also has no term for RREADY or BREADY
        held low, and the checker counts such accesses apart without

@@ -46,7 +46,7 @@ module chx_tb_bound
     input longint host_credit_gap_i
 );
 
-  localparam longint TrackerRound = 60 * (TRK_ENTRIES - 1 + 3 + 1);
+  localparam longint TrackerRound = 80 * (TRK_ENTRIES - 1 + 3 + 1);
   localparam longint HostQueue = 700;
 
   // Resource waits: a waiter waits out at most WaiterTurns turns of the bank, and a new line is

@@ -19,7 +19,7 @@ localparam longint ShareReadBase = SysBase + 40'h4_0000;
 localparam int ShareRowLines = 32;
 localparam int ShareSnoopsMin = 1000;
 localparam int ShareInjectLimit = 40;
-localparam longint ShareRound = 7860;
+localparam longint ShareRound = 10480;
 
 // Allow 16 cycles without D2H credit (C in the completion bound). The host driver returns
 // credits at once, so a longer run would itself be a failure.

@@ -110,7 +110,7 @@ module chx_tag_pipe_chk
   // Resource wait limit: every entry holds the turn at most once before a waiter, each turn for
   // up to three failed retries, the host round trips of the locking entries and the rounds to
   // drain their wait lists and deferred snoops
-  localparam longint Round = 7_860;
+  localparam longint Round = 10_480;
   localparam longint RoundTrip = HOST_LATENCY + 128 * CREDIT_GAP + 700;
   localparam longint TurnLimit = 4 * RoundTrip + (198 + DEFERRED_SNOOPS) * Round + 474;
   localparam longint WaiterLimit = TRK_ENTRIES * (TurnLimit + 2);
