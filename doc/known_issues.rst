@@ -12,26 +12,31 @@ the requirements ask for but that has not been done is listed as well.
      - Reason
    * - Timing at 400 MHz
      - The full-size netlist before repair still has failing endpoints.
-       On the final RTL ``make synth`` gives a worst slack of -171 ps and a
-       total of -11,641 ps over 289 endpoints (524,388 cells), and the
-       estimate with layout wires meets the clock with 71 ps of slack. The
-       failing paths run from the tag pipe's state write register into the
-       eviction engine's entry registers (-171 ps, 164 endpoints), from the
-       accelerator port's write split into the read split queue (-73 ps, 92
-       endpoints), inside the tracker's issue logic (-30 ps, 32 endpoints)
-       and within the tag pipe (-3 ps, 1 endpoint). Earlier in this round of
-       changes the paths named in the previous list were mended in the RTL:
-       the read buffer's order list pop into the read stage and its
-       round-robin pointer (-188 ps), the B order list into the B register
-       (-30 ps), the APB request into the drain range register (-11 ps), the
-       tag pipe's way state through victim choice into the pending tag
-       writes (-98 ps), the tracker's offer registers into its refill count
-       (-129 ps) and the tracker entries through the completion pick into
-       the issue arbiter (-85 ps). None of them fails in the final run. Slack
+       On the final RTL ``make synth`` gives a worst slack of -140 ps and a
+       total of -2,390 ps over 49 endpoints (550,083 cells), and the
+       estimate with layout wires meets the clock with 90 ps of slack. The
+       failing paths run from the tracker's issue logic (``apply_idx_q``)
+       into the entry offers and their refill turn (-140 ps, 20 endpoints),
+       from the read split's burst register into its new region mode
+       register (-121 ps, 2 endpoints), and inside the tag pipe from the
+       newer-hit flag and the tag queue count into the state write register
+       (-56 ps, 27 endpoints). The paths of the previous list were mended
+       in the RTL: the state write register no longer reaches the eviction
+       engine's entry registers, because the engine holds each allocation
+       for a cycle and the newer-hit bypass reads its own copy of the write
+       (-171 ps before), the write split no longer reaches the read split
+       queue, because the region mode is registered ahead of the split
+       (-73 ps before), and the tracker's arbiters move their pointer from
+       the registered grant (-30 ps before). The issue logic's paths into
+       the offers are new with the resource waiter change, which counts the
+       open evictions of each bank in front of the offers. This is the
+       second round of RTL repairs on the paths before repair, so the
+       remaining ones are listed here rather than worked on further. Slack
        before repair moves by up to a few hundred ps between runs, because
-       the synthesis tool trades slack for area. The tracker synthesized
-       alone (``make synth SYNTH_TOP=chx_tracker``, ports at 750 ps from an
-       ideal clock) is not traded:
+       the synthesis tool trades slack for area. Every unit meets setup and
+       hold at both corners in its own layout (``syn/README.rst``). The
+       tracker synthesized alone (``make synth SYNTH_TOP=chx_tracker``,
+       ports at 750 ps from an ideal clock) is not traded:
 
        ========  ==========  ===========  =========  ============
        Commit    Worst, ps   Total, ps    Endpoints  Estimate, ps
@@ -39,64 +44,63 @@ the requirements ask for but that has not been done is listed as well.
        bb8d102   -344        -128,228     1,609      6
        f0736da   -274        -103,490     929        21
        813aa45   -290        -168,150     1,878      13
+       76e28a5   -224        -22,822      387        11
+       ce5c313   -367        -65,532      771        5
        ========  ==========  ===========  =========  ============
 
-       Alone, its worst paths run from the host response into the violation
-       queue, the entries' issue view and the issue arbiter's pointer.
+       On the final RTL (ce5c313) its worst paths run from the bank result
+       into the entries' issue view (-367 ps, 462 endpoints), which the
+       resource waiter change lengthened, and from the host response into
+       the entries and through the completion picked beside the arbiter
+       into the issue pick and the wake flag. Its layout nevertheless meets
+       setup with 37.6 ps to spare.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
-       misses to that row, the worst snoop response measured is 36
-       cycles against 40 (``sys_snoop_latency_one_row``). A merge is now
+       misses to that row, the worst snoop response measured is SNOOPROW
+       cycles against 40 (``sys_snoop_latency_one_row``). A merge is
        granted only in slot 18 while snoops wait, so the worst case by
        arithmetic is 17 snoop slots in 20, about 38 cycles of queueing plus
        the fixed path, and the margin is small.
    * - A waived mutant
-     - ``m22`` of ``dv/mutants/mutants.rst`` (reset value of the
-       eviction engine's data-present flag) is waived. The flag is
-       cleared at allocation before any read, and a victim snoop may not
-       name an entry that was never allocated. eqy cannot prove a
-       changed reset value equal, and the SymbiYosys miter in
-       ``dv/mutants/proofs/m22.sby`` did not close in about 20 minutes.
+     - ``m31`` of ``dv/mutants/mutants.rst`` (the write split's bypass
+       turned on) survives and is waived. It lets a write burst that
+       reaches an idle split issue its first line one cycle earlier, with
+       the same line operations, order and data, and the specification
+       sets no write latency, so no test at the ports can tell the two
+       apart.
    * - Snoop rule violations can hold snoops back
      - The snoop engine reports one violation a cycle and stops
        accepting snoops while two or more snoop-rule reports wait, so a
        host that keeps breaking the snoop rules sees its snoops wait for
        the reports.
-   * - Tracker misses setup in layout
-     - ``chx_tracker`` routes with no DRC violation and meets hold at both
-       corners, but misses setup at WC (``make pnr-unit``, at 30%
-       utilization). Its input paths carry hold buffers, because its clock
-       tree (394 to 460 ps at WC) is far deeper than the 150 ps port clock
-       latency, and the padding of a short path lands on a long one where
-       both share a net. The layout on b8f0f48 missed by 28.9 ps on
-       9 endpoints, from the bank's done and upgrade-lost indexes into the
-       offers and from the data message tag and the pull done index into the
-       entries. Those paths now meet setup. The layout on f0736da missed by
-       24.7 ps on 10 endpoints (the registered pick one-hot of the issue
-       logic and its operation FIFO), and the one on 813aa45 misses by
-       51.5 ps on 5 endpoints: from bank 1's request line into the CAM
-       match register, and from the host response into the issue pick and
-       its arbiter's pointer. Each of the remaining input paths must be kept
-       apart from the short paths of the same input bits, or the input
-       registered where the specification's timing allows it. The first
-       attempt, at the common 45% utilization, was stopped after 1 h 45 min
-       in global routing with no progress on its overflow.
-   * - Accelerator port layout fails
-     - ``chx_axi_port`` passed on the RTL before its read data buffers were
-       shared between the banks. With the flow's macro placer, the router
-       left 295 or more M4 violations at the macro pins in six attempts. With
-       the macros placed by hand in columns (``syn/README.rst``), every net
-       is routed, hold is met and the routed netlist is equivalent, but 7 M4
-       spacing violations remain between stacked write buffer macros, which
-       stand 0.032 um apart, and setup at WC misses by 2.4 ps on 2 paths from
-       ``cfg_i`` to ``axi_bank_rd_op_o``. A write buffer macro pitch of
-       28.8 um is the next step for the spacing.
+   * - Tracker layout margin
+     - ``chx_tracker`` passes its layout on the final RTL with 37.6 ps of
+       setup slack at WC and hold met at both corners (``make pnr-unit``, at
+       30% utilization). Hold repair still adds about 56,000 buffers, mostly
+       on input paths, because its clock tree (442 to 448 ps at WC) is far
+       deeper than the 150 ps port clock latency. Earlier layouts missed
+       setup by up to 51.5 ps where the padding of a short path landed on a
+       long path that shares a net with it, so every change to the tracker's
+       input logic must be laid out again. The first attempt, at the common
+       45% utilization, was stopped after 1 h 45 min in global routing with
+       no progress on its overflow.
    * - Whole design not laid out
-     - The layout runs unit by unit (``syn/README.rst``). The tracker alone
-       took 37 minutes and 5.6 GB in its latest run, and the whole design
-       (about 524,000 cells) has not been attempted. No DRC or LVS beyond the router's own checks has
-       been run on the GDS, and the netlist tests run on the synthesized
-       netlist, not on the routed unit netlists.
+     - The layout runs unit by unit (``syn/README.rst``), and every unit
+       passes on the final RTL. One attempt at the whole design as a single
+       layout (526,688 instances, 81 macros, 45% utilization, 8 cores) was
+       started at 7bc1704, whose RTL is that of the previous round. It
+       finished the clock tree 34 minutes after its start (CTS took 20
+       minutes and 7.0 GB, with a setup estimate of -0.01 ps at WC) and,
+       resumed from that result, finished global routing in 7 minutes
+       with 3,310 tracks of overflow on 3,192 gcell edges (0.2% of the die
+       above capacity). The machine was shared with the day's other work at
+       a load of 45 to 74, so the run was killed twice by the kernel's
+       out-of-memory killer in global routing and stopped once by its own
+       memory guard during the repair after global routing, at 6.7 GB of its
+       own. Detailed routing was not reached. No DRC or LVS beyond the
+       router's own checks has been run on the unit GDS files, and the
+       netlist tests run on the synthesized netlist, not on the routed unit
+       netlists. ``make gatesim`` last ran on 8f0413a, not on the final RTL.
    * - Tracker proofs
      - The proof that a line has at most one live entry takes the bank's
        resolve decision from a model, so the real bank is checked only in
@@ -169,20 +173,28 @@ the requirements ask for but that has not been done is listed as well.
        of two passes the proof. It stays withdrawn, because the B path now
        meets the clock without it (see "Timing at 400 MHz"), and the B
        ordering proof is unchanged.
-   * - Eviction reserve progress argued, not proved as a whole
+   * - Eviction reserve progress proved only bounded and on a model
      - A joined eviction counts among the 120 entries that carry
        accelerator operations, because the joiner releases its own reserved
        entry in the same result. The limit holds with this count
        (``a_operation_limit`` in every test, and the limit proof at 4
-       entries and a reserve of 2), so replays on eviction entries cannot
-       use up the reserve. That the whole tracker never reaches a state in
-       which entries wait and none can complete is argued from the limit,
-       the entry progress proof and the refill of eviction offers. It is
-       not proved as one property, and the bank Murphi model, which has one
-       bank and a fixed eviction entry, does not model the reserve rule
-       across two banks. The banks' share slots and the write data buffer
-       port are outside these proofs, although replays and fills need them
-       to progress.
+       entries and a reserve of 2). That the tracker reaches no state in
+       which entries wait and none can complete is checked on the entry
+       offers with a model of the entries and of both banks' contracts
+       (``chx_tracker_deadlock``, 4 entries, reserve 2, host and bank
+       bounds of 2 cycles): an operation completes or an entry frees within
+       7 cycles, and a bank with a waiting entry has its eviction offer
+       within 4. Both are bounded proofs (depths 24 and 20), because ``abc
+       pdr`` did not close them. At 4 entries the two eviction offers,
+       refilled first, keep two entries from new operations, and the
+       progress proof also holds with a reserve of 0, so it does not show
+       what a larger reserve adds. The Murphi reserve model
+       (``chx_reserve.m``) checks at 4 entries that every entry can free
+       with the reserve shared by two banks. The share slots, the write
+       data buffer port, the real ways and the victim buffer are outside
+       these checks. The completion bound proved for read, own and upgrade
+       entries is not extended to evictions, uncached writes, joins and
+       deferred snoops, and those have no bound checker twins.
    * - Snoop list reload after a folded snoop
      - That a folded snoop can never be the successor of a list head rests on
        the RTL's construction and on simulation, not on a proof. The tracker
@@ -192,32 +204,66 @@ the requirements ask for but that has not been done is listed as well.
        directed test runs a fold, listed snoops, the fill and then a reload
        on one entry.
    * - Accelerator accesses under a one-bank snoop storm
-     - Slot 19 of the share period now serves new operations first in every
+     - Slot 19 of the share period serves new operations first in every
        other period, the banks' offers are refilled in turn, and
        :doc:`interface` gives a completion bound, which the testbench checks
        on every access of every top-level test (``chx_tb_bound``). The
        bound is loose (about 55,000 cycles for a lone one-line access with a
        201-cycle host, leaving out the W and N terms, each of which alone
        exceeds 200 million), because it lets every other tracker entry of the
-       bank have an operation ahead of the access's own, so it catches a
-       hang but not a slow access. The slowest access measured,
-       5,034 cycles in ``sys_snoop_latency_one_bank_575982``, reached 0.023
-       of its bound. That test is listed as known, because 5,034 cycles is
-       at the test's own 5,000-cycle watchdog, which it passes only because
-       the watchdog is checked every 256 cycles. Giving slot 19 to new
-       operations in every period, as first proposed, left reads open over
-       5,000 cycles and snoop data over 2,000 cycles late with the listed
-       seed, because it halved the share of the fills.
-   * - Gaps in the access completion bound
-     - A miss that waits for a way, a victim buffer entry or an eviction entry
-       can lose the freed resource to a younger miss again and again, because
-       waiters have no order. Under ``CLEAN_NODATA`` and ``CLEAN_E_DATA``
-       evictions without data can hold every entry. While snoops wait at
-       both banks, the write data buffer port can refuse a new write in
-       every slot 19 it reaches and a write that may merge in every deferred
-       slot 18, because the bank's tracker work wins the same pair bits in
-       the periods between.
-       Each of these can keep an access waiting without a bound, so release
-       1.0 is not claimed. The bound also has no term for RREADY or BREADY
-       held low, and the checker counts such accesses apart without
-       checking them.
+       bank have an operation ahead of the access's own and every resource
+       waiter of the bank hold the turn first, so it catches a hang but not
+       a slow access. The slowest access under a one-bank storm measured
+       STORMSLOW cycles in ``sys_snoop_latency_one_bank_575982``. That test
+       is listed as known, because its slowest access sits near the test's
+       own 5,000-cycle watchdog, which it passes only because the watchdog
+       is checked every 256 cycles.
+   * - Accelerator accesses under a two-bank snoop storm
+     - While snoops wait at both banks, the two banks' share slots meet at
+       the write data buffer port, and new operations have no proved
+       admission figure. The composed proof of the bank arbiter with the
+       real port (``chx_axi_wdb_share``) finds a new read held back over
+       more than 30 share periods: a tracker operation refused the port in
+       slot 18 takes slot 19 also in the periods that give slot 19 to new
+       operations, and the other bank can win slot 18 in exactly those
+       periods. The port can also refuse a new write in every slot 19 it
+       reaches, and a write that may merge in every deferred slot 18,
+       because the bank's tracker work wins the same pair bit of the port in
+       the periods between. Giving slot 19 to new operations alone did not
+       prove, and neither did two reworks that held a refused write. Pair
+       bits kept apart for tracker and new requests, together with the
+       slot 19 change, are the next step. These accesses can wait without a
+       bound, so release 1.0 is not claimed. The tracker figure with the
+       port in place (80 cycles) is proved, and the round G of the bound
+       uses it, but the gap between one operation's grant and the next
+       one's offer is not derived.
+   * - Resource waiter bound loose and checked only in simulation
+     - Misses that wait for a way, a victim buffer entry or an eviction
+       entry are served in turn (:doc:`architecture`, "Resource waiters").
+       The bound of a waiter, 128 turns of about 2.1 million cycles each for
+       a 201-cycle host, is far beyond any test, so ``a_waiter_bound`` and
+       ``chx_tb_bound`` catch a hang but not a slow wait. The tests report
+       the longest wait instead (5,115 cycles, ``mut_tracker_evict_waiters``)
+       and how many younger accesses finished first (none in the
+       ``sys_wait_*`` tests, against up to 84 before the change). No formal
+       proof of the turn exists for the RTL. The Murphi reserve model with
+       the turn (``reserve_ordered``) shows no deadlock, but at 4 entries no
+       second waiter arises, so the turn's refusals are not exercised, and 5
+       entries did not finish in 348 s. Until the holder's first failed
+       retry records what it lacks, a younger miss can take it, so a
+       waiter can be passed over once for each of the three resource
+       classes. Each list operation of an entry can send a new request on
+       the entry's own way, which the turn time covers only for host
+       latencies up to about 58,000 cycles. The directed two-bank test of
+       the per-bank eviction limit is not written.
+   * - Held lines of a waiting set
+     - While a turn holder waits for a way of its set, new operations to
+       the lines that set held at the holder's failed retry are held at the
+       bank grant, and each held operation keeps the operations of its
+       direction behind it waiting for the rest of the turn. No test
+       measures the longest such stall of the read or write split.
+   * - Clean-victim eviction throughput
+     - Each bank keeps at most 32 evictions open, so under ``CLEAN_NODATA``
+       and ``CLEAN_E_DATA`` a thrash of clean victims runs at 0.215 fills a
+       cycle (``sys_evict_thrash_clean_nodata``). The specification sets no
+       rate for it.
