@@ -100,7 +100,7 @@ the requirements ask for but that has not been done is listed as well.
        own. Detailed routing was not reached. No DRC or LVS beyond the
        router's own checks has been run on the unit GDS files, and the
        netlist tests run on the synthesized netlist, not on the routed unit
-       netlists. ``make gatesim`` last ran on 8f0413a, not on the final RTL.
+       netlists.
    * - Tracker proofs
      - The proof that a line has at most one live entry takes the bank's
        resolve decision from a model, so the real bank is checked only in
