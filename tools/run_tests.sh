@@ -3,6 +3,7 @@
 set -euo pipefail
 
 list=dv/tests/tests.list
+root=$(pwd -P)
 build=${BUILD:-build}
 pattern=${TESTS:-}
 jobs=${JOBS:-$(nproc)}
@@ -23,8 +24,18 @@ run_one() {
   shift 5
   local directory="$build/tests/$name"
   local log="$directory/sim.log"
-  local words=() start status verdict details
+  local tree="$directory/tree"
+  local words=() start status verdict details entry
   mkdir -p "$directory"
+
+  # Run in a folder of links to the top-level entries, so the file lists still resolve. Poppy
+  # compiles the C sources with TMPDIR=. and writes its .poppy-*.d folder where it runs, and
+  # in the repository root those scratch files would be shared with every other job.
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  for entry in "$root"/*; do
+    [[ $entry -ef $build ]] || ln -s "$entry" "$tree/"
+  done
 
   # Words after the seed: plusargs, top-level parameters, C sources for DPI,
   # and random-init=SEED/MODULE for a random start state of MODULE
@@ -50,11 +61,11 @@ run_one() {
     --seed "$seed" "${words[@]}")
   start=$SECONDS
   status=0
-  echo "# ${command[*]}" >"$log"
+  echo "# cd $tree && ${command[*]}" >"$log"
   TIMEFORMAT='%U %S'
   {
     time {
-      (ulimit -t "$timeout_seconds" &&
+      (cd "$tree" && ulimit -t "$timeout_seconds" &&
         exec timeout --kill-after=10 "$wall_seconds" "${command[@]}") >>"$log" 2>&1
     }
   } 2>"$directory/times.txt" || status=$?
