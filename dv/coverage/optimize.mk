@@ -8,3 +8,17 @@ huge_objects := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -s
 $(huge_objects): private override OPT_FAST = $(OPT_SLOW)
 $(huge_objects): private override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 $(huge_objects): $(VK_PCH_H).slow.gch
+
+# Compile the files over 1.4 MB that hold nothing but one combinational settle function with
+# -O1 and without a precompiled header, which is built for -O2 only. At -O2 each of these took
+# several hundred processor seconds, far longer than any other file, and held up the build.
+comb_objects := $(patsubst %.cpp,%.o,$(shell for file in $$(find . -maxdepth 1 -name '*.cpp' \
+  -size +1400k); do [ "$$(grep -c '^void ' $$file)" = 1 ] && \
+  grep -q '^void [A-Za-z0-9_]*___nba_comb__' $$file && echo $$file; done))
+$(comb_objects): private override OPT_FAST = -O1
+$(comb_objects): private override VK_PCH_I_FAST =
+
+# Start the longest compiles first, so they do not wait behind the short ones
+.DEFAULT_GOAL := optimize-first
+.PHONY: optimize-first
+optimize-first: $(comb_objects) $(huge_objects) default
