@@ -29,10 +29,20 @@ def read_results(path, stage):
     return costs
 
 
+def listed_tests(path):
+    names = set()
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            names.add(words[0].removeprefix("known:"))
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the processor seconds of the CI jobs.")
     parser.add_argument("--build", default="build")
     parser.add_argument("--out", default=str(Path(__file__).resolve().parent / "costs.txt"))
+    parser.add_argument("--list", default="dv/tests/tests.list")
     args = parser.parse_args()
 
     # Keep the figures of stages that did not run
@@ -44,20 +54,28 @@ def main():
             if len(words) == 3 and not line.startswith("#"):
                 costs.setdefault(words[0], {})[words[1]] = int(words[2])
 
+    # Take the figure of every job that ran, so a run of a few tests updates only those
     build = Path(args.build)
     for stage, path in (("test", build / "tests/results.txt"),
                         ("coverage", build / "coverage/results.txt"),
                         ("formal", build / "formal/results.txt")):
-        found = read_results(path, stage)
-        if found:
-            costs[stage] = found
+        costs.setdefault(stage, {}).update(read_results(path, stage))
+
+    # Drop the tests that are no longer listed
+    listed = listed_tests(Path(args.list))
+    for stage in ("test", "coverage"):
+        gone = [name for name in costs.get(stage, {}) if name not in listed]
+        for name in gone:
+            del costs[stage][name]
+        if gone:
+            print(f"costs: dropped {len(gone)} {stage} jobs no longer listed", flush=True)
 
     lines = [HEADER]
     for stage in ("test", "coverage", "formal"):
         for name, seconds in sorted(costs.get(stage, {}).items(), key=lambda item: -item[1]):
             lines.append(f"{stage} {name} {seconds}\n")
     out.write_text("".join(lines))
-    total = {stage: sum(found.values()) for stage, found in costs.items()}
+    total = {stage: sum(found.values()) for stage, found in costs.items() if found}
     print("costs: " + ", ".join(f"{stage} {seconds}s" for stage, seconds in total.items()))
     return 0
 
