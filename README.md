@@ -91,9 +91,10 @@ limits on a test, a coverage run, a mutant and a proof are in processor time,
 so a machine with fewer cores or other work makes the run slower but does not
 fail it. The runners start the longest jobs first, by the processor seconds
 listed in `.ci/costs.txt`, and a job that is not listed starts after the
-others. After a change that makes some jobs much longer or shorter, run `make
-test`, `make coverage` and `make formal` and then `make costs` to rewrite that
-list from their results.
+others. After a change that makes some jobs much longer or shorter, run the
+affected tests or proofs and then `make costs`, which updates the figures of
+the jobs that ran and drops tests that are no longer listed. A coverage run
+without a figure of its own is ranked by its figure in `make test`.
 
 ## Measured results
 
