@@ -10,8 +10,9 @@ $(huge_objects): private override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 $(huge_objects): $(VK_PCH_H).slow.gch
 
 # Compile the files over 1.4 MB that hold nothing but one combinational settle function with
-# -O1 and without a precompiled header, which is built for -O2 only. At -O2 each of these took
-# several hundred processor seconds, far longer than any other file, and held up the build.
+# -O1 and without a precompiled header, which is built for -O2 only. Each of these took about
+# 140 processor seconds at -O2, longer than any other file, and 14 at -O1, and the runs were no
+# slower.
 comb_objects := $(patsubst %.cpp,%.o,$(shell for file in $$(find . -maxdepth 1 -name '*.cpp' \
   -size +1400k); do [ "$$(grep -c '^void ' $$file)" = 1 ] && \
   grep -q '^void [A-Za-z0-9_]*___nba_comb__' $$file && echo $$file; done))
