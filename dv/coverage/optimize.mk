@@ -19,7 +19,7 @@ comb_objects := $(patsubst %.cpp,%.o,$(shell for file in $$(find . -maxdepth 1 -
 $(comb_objects): private override OPT_FAST = -O1
 $(comb_objects): private override VK_PCH_I_FAST =
 
-# Start the longest compiles first, so they do not wait behind the short ones
-.DEFAULT_GOAL := optimize-first
-.PHONY: optimize-first
-optimize-first: $(comb_objects) $(huge_objects) default
+# Start the long compiles early, so they do not wait behind the short ones. The runtime objects
+# come first in the link, so they are made to wait on these, because Verilator names the goal
+# and a default goal of our own is not taken.
+$(VK_GLOBAL_OBJS) $(VK_USER_OBJS): | $(comb_objects) $(huge_objects)
