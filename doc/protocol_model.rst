@@ -2,7 +2,7 @@ Protocol models
 ===============
 
 The host protocol of Chamonix-DCOH and the hazards of one tag pipeline bank
-are model-checked with rumur before their RTL is written. Two Murphi models
+are model-checked with rumur before their RTL is written. Three Murphi models
 live in ``model/``:
 
 * ``chx_msg.m`` is a message model of the host protocol. Three devices, each
@@ -11,6 +11,9 @@ live in ``model/``:
 * ``chx_bank.m`` is a cycle model of one bank. It holds the resolve stage, the
   request tracker with its wait lists and line CAM, the snoop engine and the
   victim buffer at the smallest sizes at which requests collide.
+* ``chx_reserve.m`` is a model of the tracker's entries shared by two banks,
+  with the eviction reserve, the banks' offers refilled in turn and the order
+  of misses that wait for a way or a victim buffer entry.
 
 What the models found and what had to be decided is listed under
 `Protocol decisions`_. Every counterexample is also a directed test for the
@@ -192,6 +195,26 @@ the resolve cycle that chooses it, not by the next operation on its row. The
 snoop engine has one entry, because two entries only add snoops that resolve
 in arrival order.
 
+Reserve model
+-------------
+
+The reserve model shares 4 tracker entries between two banks with a reserve
+of 2, and refills the banks' request and eviction offers in turn as the
+tracker does. Bank 0 has one way, three lines, wait lists one deep and one
+victim buffer entry, and bank 1 is kept as a contract that takes offers and
+frees entries without lines. The checks are the verifier's deadlock search, a
+liveness property that every live entry can free, and, with
+``ORDER_CHECK``, a count of how often a waiting miss is passed over by a
+younger one, which must stay within its bound. With ``WAITER_ORDER`` the model
+has the allocation turn of the resource waiters (:doc:`architecture`,
+"Resource waiters"), the retry of only the turn holder and the hold of its
+set's lines.
+
+At 4 entries no second waiter arises with the turn, so the turn's refusals
+are not exercised, and 5 entries did not finish in the run's time. The model
+leaves out the per-bank limit on open evictions, snoops, the share slots and
+the write data buffer port.
+
 Running the models
 ------------------
 
@@ -263,12 +286,29 @@ Results
      - 44,515
      - 66 s
      - no error, every cover hit
+   * - ``reserve``
+     - reserve model, waiters unordered
+     - 53,822
+     - 49 s
+     - no error, liveness holds
+   * - ``reserve_unordered``
+     - the same with the passed-over count
+     - 73,126
+     - 37 s
+     - stops on "a waiter is passed over at most its bound", as expected
+   * - ``reserve_ordered``
+     - the same with the allocation turn
+     - 254,918
+     - 243 s
+     - no error, liveness holds
 
 The times were measured by ``model/run.sh`` on a shared machine under heavy
 load from other jobs, so you should expect shorter times on two idle cores.
 The time is the verifier's own run time with two threads. Generating and
-compiling each model adds one to two minutes, so a full ``make model`` takes
-about half an hour.
+compiling each model adds one to two minutes. A full ``make model`` took 26
+minutes under that load before the three reserve runs were added, which add
+about 330 s of checking, and the ``reserve_ordered`` run used 243 s of its
+300 s limit.
 
 Replayed sequences
 ------------------
