@@ -686,3 +686,59 @@ proposal as the rows say.
      - low
      - Text corrected.
      - ``doc/architecture.rst``
+   * - R62
+     - Giving slot 19 of the new-operation periods to new operations, even
+       after a tracker operation was refused the port in slot 18, leaves a
+       new write refused in every slot 19 it reaches, because the bank's
+       tracker work wins the same pair bit of the port in the periods
+       between.
+     - high
+     - The change was not taken. The composed proof of the bank arbiter
+       and the real port failed on it as the review predicted. The
+       two-bank storm is listed as open in the known issues and in the
+       bound's text.
+     - ``chx_axi_wdb_share`` with a new-operation figure (fails at step
+       296, not kept)
+   * - R63
+     - A write that may merge can be refused in every deferred slot 18,
+       because tracker work wins slot 18 in the periods between.
+     - high
+     - Not fixed. Two reworks that held a refused write failed the
+       composed proof. Pair bits kept apart for tracker and new requests
+       are the next step. Listed in the known issues.
+     - ``chx_axi_wdb_share`` (fails at step 297 with the first rework, not
+       kept)
+   * - R64
+     - The figure of 7 periods for new operations was proved with a port
+       that grants every share request, so it does not hold once the port
+       can refuse.
+     - medium
+     - No new-operation figure with the port in place is stated. The
+       160-cycle term of the bound keeps its premise, which the
+       specification names, and the two-bank case is listed as not
+       covered.
+     - ``doc/interface.rst``; ``doc/known_issues.rst``
+   * - R65
+     - A tracker figure of 4 share periods converts to up to 100 cycles, so
+       the round G of 10,480 cycles did not follow from it.
+     - medium
+     - The composed proof counts cycles in which a snoop waits from a
+       tracker offer to its grant and proves 80 (it fails at 79), so G =
+       131 x 80 = 10,480. The gap between one operation's grant and the
+       next one's offer is not derived and is listed.
+     - ``chx_axi_wdb_share`` (80 cycles, pass)
+   * - R66
+     - The derived values of the bound and the named open case were out of
+       date.
+     - low
+     - H, W, the lone-access figure and the open case were recomputed and
+       restated in the specification and the known issues.
+     - ``doc/interface.rst``; ``chx_tb_bound``
+   * - R67
+     - What the share counter and the period kind do at the edges of a
+       storm and after reset was not stated.
+     - low
+     - The counter and the period kind advance only while snoops wait and
+       both reset to 0. The composed proof lets each bank's snoops start
+       and stop freely. No directed test of storm edges is written.
+     - ``chx_axi_wdb_share`` (pass)
