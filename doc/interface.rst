@@ -760,9 +760,11 @@ be held while its bank waits for a way of its set (see :doc:`architecture`,
 The bound holds under every clean-victim policy and whatever RREADY and BREADY
 do, while the W beats of each write arrive without gaps from its AW and no
 mode change, flush or reset takes place. One case is not covered yet:
-while snoops wait at both banks, the write data buffer port can refuse a new
-write, or a write that may merge, in every share slot that the write reaches,
-so its line has no 160-cycle figure (see :doc:`known_issues`).
+while snoops wait at both banks, a new read or write can be held back at its
+bank for more than 30 share periods, and the write data buffer port can
+refuse a new write, or a write that may merge, in every share slot that the
+write reaches, so such a line has no 160-cycle figure (see
+:doc:`known_issues`).
 
 The port stops issuing lines of a direction while its next line is held by
 its bank. A line is held only when every way of its set is taken by
