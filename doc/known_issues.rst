@@ -146,12 +146,16 @@ the requirements ask for but that has not been done is listed as well.
        not model the deferred snoop lists, which are covered by the
        tests and the snoop engine proofs only.
    * - Checker cover points not hit
-     - Ten checker cover points are not hit by any test under ``make
+     - Twelve checker cover points are not hit by any test under ``make
        coverage``. Each is listed with its reason in
        ``dv/coverage/cover_points``. Eight are rare timings that directed
        tests aim at without reaching them or that no test aims at, one needs
-       a snoop beyond the host's 32 credits, and one is a write split that
-       loses a cycle only for a write data slot offered right after an AW.
+       a snoop beyond the host's 32 credits, one is a write split that
+       loses a cycle only for a write data slot offered right after an AW,
+       one is a write data buffer port request granted after two refusals
+       (reached by the port arbiter's formal cover), and one is an eviction
+       offer refill in turn that the tests reached before the resource
+       waiter change and no longer reach.
    * - CI time
      - ``.ci/run`` on a clean clone with an empty HOME took 1,839 s
        (30.7 minutes) on 8 cores at 34fcbb6, against the aim of 30 minutes,
