@@ -56,7 +56,7 @@ the requirements ask for but that has not been done is listed as well.
        setup with 37.6 ps to spare.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
-       misses to that row, the worst snoop response measured is SNOOPROW
+       misses to that row, the worst snoop response measured is 36
        cycles against 40 (``sys_snoop_latency_one_row``). A merge is
        granted only in slot 18 while snoops wait, so the worst case by
        arithmetic is 17 snoop slots in 20, about 38 cycles of queueing plus
@@ -157,17 +157,23 @@ the requirements ask for but that has not been done is listed as well.
        offer refill in turn that the tests reached before the resource
        waiter change and no longer reach.
    * - CI time
-     - ``.ci/run`` on a clean clone with an empty HOME took 1,839 s
-       (30.7 minutes) on 8 cores at 34fcbb6, against the aim of 30 minutes,
-       and 5,051 s (84 minutes) confined to 2 processors at e1abc5d, against
-       the limit of 100. The 8-core run failed only in the coverage report's
-       reason entries, which were then corrected, and the report run again on
-       that run's merged data passes. The critical path is the top-level
-       coverage build (1,373 s of the 8-core run), in which two large files
-       are compiled with optimization. The 2-core run was measured on a
-       machine loaded by other work, before the last tests and the coverage
-       build's job server change were added, so it is not a figure of the
-       final tree.
+     - ``.ci/run`` on a clean clone of 140aa52 with an empty HOME passed in
+       2,065 s (34.4 minutes) on 8 cores, against the aim of 30 minutes. The
+       critical path is the coverage chain, whose testbench builds took
+       1,647 s while the test and proof chains shared the cores at a load
+       average of 40 to 60. The jobs used 15,849 processor seconds in all
+       (tests 6,523, coverage 6,564, mutants 1,664, proofs 1,025). Shared
+       this way the cores give each job less work a second, so these
+       figures overstate the cost on an idle machine: the 222 tests of the
+       tree before the last design changes took 3,579 processor seconds in
+       a run confined to 2 processors. That confined run was stopped after 2 h 11 min with the coverage runs
+       started, because the machine was loaded by other work at 45 to 75
+       for most of it, so no 2-core figure of the final tree exists. The
+       last complete 2-core run, 5,051 s (84 minutes) at e1abc5d, had fewer
+       tests and proofs. On the figures above, a 2-core machine may need
+       more than the 100 minutes aimed at, which is near CI's limit of 120.
+       The tracker unit coverage testbenches, built without optimization,
+       are the next saving to measure.
    * - B select timing change withdrawn
      - A B-ordering change that registered each AW before it joined its
        ID's list cleared the B-ordering paths in synthesis, but the B
@@ -218,7 +224,7 @@ the requirements ask for but that has not been done is listed as well.
        bank have an operation ahead of the access's own and every resource
        waiter of the bank hold the turn first, so it catches a hang but not
        a slow access. The slowest access under a one-bank storm measured
-       STORMSLOW cycles in ``sys_snoop_latency_one_bank_575982``. That test
+       5,034 cycles in ``sys_snoop_latency_one_bank_575982``. That test
        is listed as known, because its slowest access sits near the test's
        own 5,000-cycle watchdog, which it passes only because the watchdog
        is checked every 256 cycles.

@@ -109,53 +109,47 @@ target that measured them.
 | partial-write merges a bank sustains | one a cycle | 1.000 a cycle in each bank | `make test`, `sys_merge_rate` |
 | streaming reads, sequential 8-line bursts, 200-cycle host | at least 0.55 fills a cycle | 0.561 | `make test`, `sys_stream_fill_rate` |
 | the same in write-back mode, warm cache, silent clean victims | at least 0.55 fills a cycle | 0.561 | `make test`, `sys_wb_fill_rate` |
-| the same, bursts of 1 to 16 lines at random starts | at least 0.55 fills a cycle | 0.558 | `make test`, `sys_stream_fill_random` |
-| the same, 5-line bursts on even lines, 60% in one bank | at least 0.55 fills a cycle | 0.559 | `make test`, `sys_stream_fill_even_five` |
-| snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 14 cycles, both banks | `make test`, `sys_snoop_latency` |
+| the same, bursts of 1 to 16 lines at random starts | at least 0.55 fills a cycle | 0.559 | `make test`, `sys_stream_fill_random` |
+| the same, 5-line bursts on even lines, 60% in one bank | at least 0.55 fills a cycle | 0.558 | `make test`, `sys_stream_fill_even_five` |
+| snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 16 cycles, both banks | `make test`, `sys_snoop_latency` |
 | the same with all 32 snoops kept on one bank | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_bank` |
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_row` |
 | the same with the snoops on one row and partial writes placed to close it, in turn on two rows | at most 40 cycles | 34 and 33 cycles | `make test`, `share_merge_rows`, `share_merge_alternate` |
 | the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 8 cycles | `make test`, `sys_snpcur_storm` |
-| accelerator access, handshake to last R beat or B, every top-level test | at most the bound T of `doc/interface.rst` | every checked access within T; slowest 8,534 cycles (`mut_tracker_reserve_evict`, host held back), highest share of T 0.119 (`mut_tracker_evict_waiters`); under a one-bank storm 5,034 cycles (`sys_snoop_latency_one_bank_575982`) | `make test`, checker `chx_tb_bound` |
-| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 71 ps of slack | `make synth` |
-| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -171 ps, total -11,641 ps over 289 endpoints (eviction engine from the tag pipe state, accelerator port split, tracker issue) | `make synth` |
-| cells, registers, area | | 524,388 cells, 97,713 registers, 135,149 um2, 81 RAM macros | `make synth` |
-| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by 6 of 8 units; the tracker misses setup at WC by 51.5 ps, and the accelerator port leaves 7 DRC violations and misses setup at WC by 2.4 ps | `make pnr-unit` (figures per unit in `syn/README.rst`) |
+| accelerator access, handshake to last R beat or B, every top-level test | at most T + S of `doc/interface.rst` | 154,345 accesses checked, every one within T + S; slowest 19,057 cycles (`sys_wait_evict_entries`, host held back on purpose), highest share of its bound 1.5e-5; under a one-bank storm 5,034 cycles (`sys_snoop_latency_one_bank_575982`); longest wait of a miss for a resource 5,115 cycles (`mut_tracker_evict_waiters`) | `make test`, checker `chx_tb_bound` |
+| an old miss waiting for a way while younger misses to its set stream | | 117 cycles, no younger miss done first (486 to 4,757 cycles and up to 84 younger misses first before the misses were served in turn) | `make test`, `sys_wait_set_ways` |
+| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 90 ps of slack | `make synth` |
+| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -140 ps, total -2,390 ps over 49 endpoints (tracker issue into the entry offers, read split mode register, tag pipe state write) | `make synth` |
+| cells, registers, area | | 550,083 cells, 99,160 registers, 138,064 um2, 81 RAM macros | `make synth` |
+| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by all 8 units on the final RTL; least margin the tracker, 37.6 ps of WC setup | `make pnr-unit` (figures per unit in `syn/README.rst`) |
+| whole design as one layout | | not completed: global routing reached with 3,310 tracks of overflow, detailed routing not reached (`syn/README.rst`) | `make pnr-unit PNR_UNIT=chx_dcoh` |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
-The synthesis figures were measured on the final RTL, and the layout and
-netlist figures on the commits that `syn/README.rst` gives for each unit.
+The synthesis, layout and netlist figures were measured on the final RTL
+(the unit layouts on the commits that `syn/README.rst` gives, whose RTL is
+that of the final tree), except the whole-design layout, which ran on the
+RTL of the previous round.
 
-`make test` runs 222 tests, and all pass. One of them,
+`make test` runs 230 tests, and all pass. One of them,
 `sys_snoop_latency_one_bank_575982`, is listed as known, because its slowest
-access sits at the test's own 5,000-cycle watchdog, so it passes or fails on a
-few cycles. `make coverage` runs every listed test under Verilator
-and measured 99.3% of RTL lines (2,670 of 2,688) and 99.2% of branches (3,176
-of 3,203), 343 of 353 checker cover points and 126 of 159 functional bins,
-each item not hit listed with its reason in `dv/coverage/`. `make formal`
-proves 45 tasks at the reduced sizes given in
-[formal/README.rst](formal/README.rst), one of them bounded, and the known
-issues say which properties are proved only in parts or checked only in
-simulation. `make mutants` kills 28 of the 30 planted faults of
-`dv/mutants/mutants.rst`, and two are waived with their reasons. `make model`
-passed its 16 runs when the models last changed: the message and bank models
-hold, and each relaxed message-model variant and each bank model with a
-bypass, the CAM fold or the free hold switched off finds its violation
-(`doc/protocol_model.rst`).
+access sits near the test's own 5,000-cycle watchdog, so it passes or fails
+on a few cycles. `make coverage` runs every listed test under Verilator and
+measured 99.6% of RTL lines (2,704 of 2,716) and 99.4% of branches (3,242 of 3,262), 350 of 362 checker cover points and 126 of 159 functional bins, each item not hit listed with its reason in `dv/coverage/`.
+`make formal` proves 52 tasks, three of them bounded, at the reduced sizes given in
+[formal/README.rst](formal/README.rst), and the known issues say which
+properties are bounded, proved only in parts or checked only in simulation.
+`make mutants` kills 29 of the 30 planted faults, and one is waived with its reason, of `dv/mutants/mutants.rst`. `make model` passed its 16
+earlier runs when those models last changed, and its three reserve model runs
+pass (`doc/protocol_model.rst`).
 
-`.ci/run` on a clean clone with an empty HOME took 1,839 s (30.7 minutes) on
-8 cores at 34fcbb6, a little over the half-hour aim, and failed only in two
-reason entries of the coverage report, which were corrected after it (the
-report run again on its merged data passes). It took 5,051 s (84
-minutes) confined to 2 processors at e1abc5d on a machine loaded by other
-work. The synthesizable RTL (`rtl/*.sv` and `rtl/common/*.sv`, without the
-bound checkers) has 9,997 lines without blank and comment-only lines, counted
+`.ci/run` on a clean clone of 140aa52 with an empty HOME passed in 2,065 s (34.4 minutes) on 8 cores, over the half-hour aim; its jobs used 15,849 processor seconds in all, measured while the three chains shared the cores. A run confined to 2 processors was not completed on the final tree (see the known issues). The synthesizable RTL (`rtl/*.sv` and `rtl/common/*.sv`, without the
+bound checkers) has 9,984 lines without blank and comment-only lines, counted
 with `cat rtl/*.sv rtl/common/*.sv | grep -v '^\s*$' | grep -v '^\s*//' | wc -l`.
 
-Release 1.0 is not claimed. A miss that waits for a freed way, victim buffer
-entry or eviction entry can lose it to younger misses without a bound, the
-progress of the eviction reserve is argued but not proved as a whole, the
-tracker misses setup at WC in its layout, the accelerator port layout fails,
-no unit has been laid out again on every change of the final RTL, and the
-netlist before repair still misses the clock. The open items are in
+Release 1.0 is not claimed. While snoops wait at both banks, a new read or
+write, or a write that may merge, can be held back without a bound at the
+bank arbiter and the write data buffer port. The completion bound is proved
+for read-type tracker entries only, the tracker's progress is proved bounded
+and on a model, the netlist before repair still misses the clock, and the
+whole design has not been laid out as one. The open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
