@@ -132,24 +132,32 @@ RTL of the previous round.
 
 `make test` runs 230 tests, and all pass. One of them,
 `sys_snoop_latency_one_bank_575982`, is listed as known, because its slowest
-access sits near the test's own 5,000-cycle watchdog, so it passes or fails
-on a few cycles. `make coverage` runs every listed test under Verilator and
-measured 99.6% of RTL lines (2,704 of 2,716) and 99.4% of branches (3,242 of 3,262), 350 of 362 checker cover points and 126 of 159 functional bins, each item not hit listed with its reason in `dv/coverage/`.
-`make formal` proves 52 tasks, three of them bounded, at the reduced sizes given in
+access sits near the test's own 5,000-cycle watchdog, so it passes or fails on
+a few cycles. `make coverage` runs every listed test under Verilator and
+measured 99.6% of RTL lines (2,704 of 2,716) and 99.4% of branches (3,242 of
+3,262), 350 of 362 checker cover points and 126 of 159 functional bins, each
+item not hit listed with its reason in `dv/coverage/`. `make formal` proves 52
+tasks, three of them bounded, at the reduced sizes given in
 [formal/README.rst](formal/README.rst), and the known issues say which
 properties are bounded, proved only in parts or checked only in simulation.
-`make mutants` kills 29 of the 30 planted faults, and one is waived with its reason, of `dv/mutants/mutants.rst`. `make model` passed its 16
-earlier runs when those models last changed, and its three reserve model runs
-pass (`doc/protocol_model.rst`).
+`make mutants` kills 29 of the 30 planted faults of `dv/mutants/mutants.rst`,
+and the other is waived with its reason. `make model` passed its 16 earlier
+runs when those models last changed, and its three reserve model runs pass
+(`doc/protocol_model.rst`).
 
-`.ci/run` on a clean clone of 140aa52 with an empty HOME passed in 2,065 s (34.4 minutes) on 8 cores, over the half-hour aim; its jobs used 15,849 processor seconds in all, measured while the three chains shared the cores. A run confined to 2 processors was not completed on the final tree (see the known issues). The synthesizable RTL (`rtl/*.sv` and `rtl/common/*.sv`, without the
-bound checkers) has 9,984 lines without blank and comment-only lines, counted
-with `cat rtl/*.sv rtl/common/*.sv | grep -v '^\s*$' | grep -v '^\s*//' | wc -l`.
+`.ci/run` on a clean clone of 140aa52 with an empty HOME passed in 2,065 s
+(34.4 minutes) on 8 cores, over the half-hour aim; its jobs used 15,849
+processor seconds in all, measured while the three chains shared the cores. A
+run confined to 2 processors was not completed on the final tree (see the
+known issues). The synthesizable RTL (`rtl/*.sv` and `rtl/common/*.sv`,
+without the bound checkers) has 9,984 lines without blank and comment-only
+lines, counted with `cat rtl/*.sv rtl/common/*.sv | grep -v '^\s*$' | grep -v
+'^\s*//' | wc -l`.
 
 Release 1.0 is not claimed. While snoops wait at both banks, a new read or
-write, or a write that may merge, can be held back without a bound at the
-bank arbiter and the write data buffer port. The completion bound is proved
-for read-type tracker entries only, the tracker's progress is proved bounded
-and on a model, the netlist before repair still misses the clock, and the
-whole design has not been laid out as one. The open items are in
+write, or a write that may merge, can be held back without a bound at the bank
+arbiter and the write data buffer port. The completion bound is proved for
+read-type tracker entries only, the tracker's progress is proved bounded and
+on a model, the netlist before repair still misses the clock, and the whole
+design has not been laid out as one. The open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
