@@ -717,7 +717,10 @@ message while an eviction entry is held, or a victim that needs data while a
 victim buffer entry is held. A refused access waits as a resource waiter with
 no way and sets its own bit. Hits, joins, upgrades, uncached requests and
 allocations outside the classes go on as usual, so one waiter does not stop
-the bank's other misses.
+the bank's other misses. Note that a class is protected only from the
+holder's first retry that lacks it, so before that retry another access can
+still take a freed unit, and the holder can lose each of the three classes
+once in this way.
 
 A replay from a wait list whose own entry's way is invalid (a snoop removed
 the line after the fill, or the grant installed nothing) takes that way,
