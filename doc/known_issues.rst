@@ -158,7 +158,8 @@ the requirements ask for but that has not been done is listed as well.
        waiter change and no longer reach.
    * - CI time
      - ``.ci/run`` on a clean clone of 140aa52 with an empty HOME passed in
-       2,065 s (34.4 minutes) on 8 cores, against the aim of 30 minutes. The
+       2,065 s (34.4 minutes) on 8 cores, against the aim of 30 minutes (the
+       best clean run so far took 1,839 s, at 34fcbb6, with fewer tests). The
        critical path is the coverage chain, whose testbench builds took
        1,647 s while the test and proof chains shared the cores at a load
        average of 40 to 60. The jobs used 15,849 processor seconds in all
