@@ -338,10 +338,14 @@ device's view of the line when the snoop is resolved:
      - RspSFwdM with data
      - RspIFwdM with data
      - RspVFwdV with data
-   * - being evicted, clean, not yet taken by a snoop
+   * - being evicted with CleanEvict, not yet taken by a snoop
      - RspSHitSE
      - RspIHitSE
      - RspVHitV
+   * - being evicted with CleanEvictNoData
+     - RspIHitI
+     - RspIHitI
+     - RspIHitI
    * - being evicted, already invalidated or forwarded by a snoop
      - RspIHitI
      - RspIHitI
