@@ -634,16 +634,69 @@ effect. Write-only registers read as zero.
      - STAT i
      - RO
      - 0
-     - statistics, in ``stat_e`` order; 32-bit counters that wrap, cleared
-       only by reset; STAT 11 holds the largest snoop latency seen, counted
-       from the cycle the snoop is accepted on ``h2d_req`` to the cycle its
-       response is valid on ``d2h_rsp``
+     - statistics counter i (table below); 32-bit counters that wrap,
+       cleared only by reset
    * - 0x100 + 32 i
      - REGION i
      - RO
      - invalid
      - +0x00 BASE_LO, +0x04 BASE_HI, +0x08 LIMIT_LO, +0x0C LIMIT_HI,
        +0x10 MODE ([1:0] mode, [2] valid)
+
+The statistics counters are listed in ``stat_e`` order. Hits and misses
+count new accelerator line operations at their first lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - STAT
+     - Name
+     - Counts
+   * - 0
+     - READ_HIT
+     - reads performed at once
+   * - 1
+     - READ_MISS
+     - other reads (a request, join or wait)
+   * - 2
+     - WRITE_HIT
+     - writes performed at once
+   * - 3
+     - WRITE_MISS
+     - other writes, upgrades and WrInvs included
+   * - 4
+     - FILL
+     - fills performed, each a data message applied with GO-I, S, E or M
+       (an upgrade's GO-E with data included, GO-Err not)
+   * - 5
+     - EVICT_DIRTY
+     - DirtyEvict requests sent
+   * - 6
+     - EVICT_CLEAN
+     - CleanEvict requests sent
+   * - 7
+     - EVICT_NODATA
+     - CleanEvictNoData requests sent
+   * - 8
+     - SNOOP_DATA
+     - SnpData accepted
+   * - 9
+     - SNOOP_INV
+     - SnpInv and snoops with the unknown opcode 3 accepted
+   * - 10
+     - SNOOP_CUR
+     - SnpCur accepted
+   * - 11
+     - SNOOP_MAX_LAT
+     - the largest snoop latency seen, saturating at 255, counted from the
+       cycle the snoop is accepted on ``h2d_req`` to the cycle its response
+       is valid on ``d2h_rsp``
+   * - 12
+     - DISCARD
+     - discards honored (data dropped), not every GO_WritePull_Drop
+   * - 13
+     - VIOLATION
+     - violations logged or lost because the log was full
 
 Violation types are 0 no waiting entry, 1 disallowed grant, 2 no credit,
 3 unknown opcode, 4 grant while a snoop is unanswered, 5 snoop from another
