@@ -411,17 +411,19 @@ data has been sent.
 Ordering between channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The six channels are independent and unordered, with two rules the host
+The six channels are independent and unordered, with three rules the host
 must keep:
 
 1. A snoop never overtakes a grant the host sent earlier for the same line.
 2. The host sends no grant for a line until it has the response and any
    data for every snoop it sent to that line.
+3. Once the host has sent a read's data message, it sends no snoop to that
+   line until it has sent the read's grant.
 
 Several snoops to one line may be pending at once only when they carry the
 same htx. This is the corrected reading of the pending-snoop rule given in
-"Formalising CXL Cache Coherence", Section 4; the two rules above are the
-snoop and grant restrictions of its Section 3. The device answers snoops to one line in the order it received
+"Formalising CXL Cache Coherence", Section 4; the first two rules above are
+the snoop and grant restrictions of its Section 3. The device answers snoops to one line in the order it received
 them. A grant that arrives while a snoop to its line is unanswered, and a
 snoop to a line whose unanswered snoop carries another htx, are logged as
 violations and processed as they come.

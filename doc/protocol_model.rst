@@ -29,13 +29,17 @@ Each device holds one line state per address and has at most one host
 transaction per line, evictions included. The six channels are unordered. For
 every device and address a channel is a small slot array, so a message can be
 delivered in any order relative to every other message. Two snoops to one
-line at one device can also be taken in either order. The two ordering rules
-are the only order the model adds:
+line at one device can also be taken in either order. The first two host
+ordering rules of :doc:`interface` are the only order the model adds:
 
 * A snoop that was sent while a grant for the same line and device was in
   flight is not delivered before that grant.
 * The host sends no grant for a line until it has every response and every
   data message of the snoops it sent to that line.
+
+The host sends a read's grant and its data in one step, so it keeps the
+third rule (no snoop to the line between a read's data and its grant)
+without a rule of its own.
 
 The host runs one transaction per line at a time. Besides the device requests
 it starts its own reads (``SnpCur`` to the owner) and flushes (``SnpInv`` to
@@ -493,7 +497,10 @@ specification of the host interface.
    S after SnpData).
 #. Data that arrives before its grant is held in the entry. A snoop that
    finds the data but no grant answers RspIHitI, because a grant sent
-   before the snoop would have arrived first.
+   before the snoop would have arrived first. This relies on the host
+   sending no snoop to the line between a read's data and its grant (rule 3
+   in :doc:`interface`, "Ordering between channels"), so the data was sent
+   after the snoop.
 #. GO_WritePull_Drop is honored only when the discard-enable bit is set and
    the victim is clean or stale. Dirty data that no snoop took is sent as
    for GO_WritePull and the discard is logged. With discard-enable clear,
