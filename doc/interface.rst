@@ -23,9 +23,9 @@ its credits, no port accepts a transfer: every ready output is low, every
 valid output is low and ``link_ready_o`` is low. The host must treat
 ``link_ready_o`` low as a link reset: it sends nothing, discards the device's
 credits and abandons every transaction with this device (the device has
-forgotten them). In the second cycle after ``rst_ni`` rises, the block
-returns its full host-to-device credits in one cycle and raises
-``link_ready_o`` in that same cycle. Device-to-host credit counters start at
+forgotten them). In the cycle after the third rising edge of ``clk_i`` at
+which ``rst_ni`` is high, the block raises ``link_ready_o`` and returns its
+full host-to-device credits. Device-to-host credit counters start at
 zero, and credits the host returns while ``link_ready_o`` is low are
 ignored, so the block sends nothing until the host returns credits after
 link-up. Each device-to-host counter is 12 bits wide and saturates.
