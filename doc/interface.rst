@@ -387,7 +387,7 @@ GO_WritePull_Drop:
      - Data message after GO_WritePull_Drop
    * - clear
      - any with data
-     - sent, as for GO_WritePull
+     - sent, and a discard of dirty data that no snoop took is still logged
    * - set
      - CleanEvict
      - none
@@ -468,7 +468,8 @@ Where requests meet
    * - discard directive, enable bit set
      - clean or snooped data dropped; dirty data sent and logged
    * - discard directive, enable bit clear
-     - data sent as for GO_WritePull
+     - data sent, and a discard of dirty data that no snoop took is still
+       logged
    * - two AXI writes to one line
      - performed in acceptance order
    * - mode change with misses in flight

@@ -504,7 +504,8 @@ specification of the host interface.
 #. GO_WritePull_Drop is honored only when the discard-enable bit is set and
    the victim is clean or stale. Dirty data that no snoop took is sent as
    for GO_WritePull and the discard is logged. With discard-enable clear,
-   every discard is handled as a write-pull.
+   every discard sends its data as a write-pull does, and a discard of
+   dirty data that no snoop took is still logged.
 #. A victim is marked stale by every snoop that invalidates it (RspIHitSE
    from E or S, RspIFwdM) and by RspSFwdM. RspVFwdV and RspSHitSE leave the
    flag unchanged. A stale victim's write-back is sent with the bogus bit
