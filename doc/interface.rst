@@ -716,15 +716,17 @@ Protocol violations
      - What the block does with the message
    * - response or data naming no entry waiting for it
      - logged, dropped
-   * - grant state the request does not allow
-     - logged, the request completes as Err (SLVERR, nothing installed)
+   * - grant state the request does not allow, or an unknown GO state
+       (5 to 7)
+     - logged as type 1, the request completes as Err (SLVERR, nothing
+       installed)
    * - any grant other than write-pull or discard on an eviction
      - logged, handled as GO_WritePull
    * - message without credit
      - logged, dropped
-   * - unknown opcode or grant state
-     - logged; a snoop is handled as SnpInv, a response naming a live
-       request completes it as Err (an eviction as GO_WritePull)
+   * - unknown opcode
+     - logged as type 3; a snoop is handled as SnpInv, a response naming a
+       live request completes it as Err (an eviction as GO_WritePull)
    * - grant while a snoop to its line is unanswered
      - logged, processed
    * - second pending snoop from another host transaction
