@@ -741,7 +741,9 @@ normally, with a new request. A data message for an upgrade that did not
 lose its copy names no entry waiting for data: it is logged and dropped. A
 CleanEvictNoData accepts only GO-I; any other answer is logged and completes
 the eviction. Log entries hold the message's opcode (not the GO state) and,
-for responses and data, the cqid as the tag.
+for responses and data, the cqid as the tag. A data message, which has no
+opcode, is logged with opcode 0, and an entry for a response or data message
+that names no entry has line valid 0.
 
 Performance
 -----------
