@@ -539,10 +539,14 @@ Registers
 
 All registers are 32 bits and are accessed as whole words; PSTRB and PPROT
 are ignored. Every access takes one wait state (PREADY is high in the second
-cycle of the access phase). An access to an undefined or unaligned address,
+cycle of the access phase). A write takes effect at the end of the first
+cycle of its access phase, so the register holds the new value in the cycle
+in which PREADY is high, and ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE one
+cycle later. An access to an undefined or unaligned address,
 a write to a read-only register, and a write of a reserved value (clean-victim
 policy 3, mode 3, both CMD bits set) complete with PSLVERR and have no
-effect. Write-only registers read as zero.
+effect. Write-only registers read as zero. Bits outside the defined fields
+read as zero and are ignored on write.
 
 .. list-table::
    :header-rows: 1
@@ -583,8 +587,8 @@ effect. Write-only registers read as zero.
      - IRQ_ENABLE
      - RW
      - 0
-     - enables for IRQ_STATUS; ``irq_o`` is high, one cycle later, while an
-       enabled status bit is set
+     - enables for IRQ_STATUS; ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE
+       one cycle later and is high while an enabled status bit is set
    * - 0x018
      - CMD
      - WO
