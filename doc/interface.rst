@@ -436,7 +436,7 @@ For the two violation checks a snoop counts as unanswered until its response
 has been taken for sending, whatever data it still owes. A grant is checked
 against the snoops unanswered in the cycle it is applied, and a new snoop
 against those unanswered when it is accepted. A grant report carries the
-grant's line and the uqid of the lowest-numbered unanswered snoop to that
+grant's line and the uqid of one of the unanswered snoops to that
 line. Violation reports leave one a cycle. While two or more snoop-rule
 reports wait, the device stops accepting snoops (the host's credits hold
 them back), so only a host that keeps breaking the snoop rules sees snoops
