@@ -215,8 +215,9 @@ Message encodings
      - GO with E, M or Err, then one data message
    * - 2
      - RdOwnNoData (upgrade)
-     - GO with E or Err; a data message follows only when the device's S
-       copy was invalidated by a snoop before the grant (see below)
+     - GO with E or Err; a data message follows, after GO-E or GO-Err,
+       exactly when the device's S copy was invalidated by a snoop before
+       the grant
    * - 3
      - DirtyEvict
      - GO_WritePull or GO_WritePull_Drop
@@ -358,11 +359,12 @@ Requests and grants
 ~~~~~~~~~~~~~~~~~~~
 
 The device keeps at most one request outstanding a line, evictions
-included. A read request always receives one data message, for an Err grant
-too, and grant and data may arrive in either order. When the host has
+included. A RdShared or RdOwn always receives one data message, for an Err
+grant too, and grant and data may arrive in either order. When the host has
 removed the device's S copy with a snoop (RspIHitSE) before granting an
-upgrade, the upgrade's GO-E is followed by a data message, because the host
-no longer records the device as a holder.
+upgrade, the upgrade's GO-E or GO-Err is followed by a data message, because
+the host no longer records the device as a holder. The device answers the
+upgrade's write only after that data message has arrived.
 
 An eviction answered by GO_WritePull sends its data (``bogus`` set when a
 snoop invalidated or forwarded the line in the meantime). GO_WritePull_Drop

@@ -478,12 +478,13 @@ The models forced the following decisions. They belong in the
 specification of the host interface.
 
 #. An upgrade (RdOwnNoData) whose S copy an invalidating snoop took before
-   the grant is answered GO-E with data. The device answers that snoop
-   RspIHitSE from SU, marks the way FP and then expects the data. An upgrade
-   whose copy was kept is answered GO-E without data, and a data message
+   the grant is answered GO-E or GO-Err with data. The device answers that
+   snoop RspIHitSE from SU, marks the way FP and then expects the data. An
+   upgrade whose copy was kept is answered without data, and a data message
    for it is a protocol violation.
-#. An upgrade answered GO-Err leaves its requester recorded as a sharer at
-   the host, because the device holds its S copy until it takes the grant.
+#. An upgrade that kept its copy and is answered GO-Err leaves its
+   requester recorded as a sharer at the host, because the device holds its
+   S copy until it takes the grant.
    The device then drops the copy and answers later snoops RspIHitI. When
    the model's host cleared the requester at the grant, a peer was granted
    E while the device still read its S copy.
