@@ -766,8 +766,7 @@ Performance
      - 8 cycles
    * - hits a bank can sustain
      - one a cycle
-   * - streaming reads to distinct lines in bursts of four or more lines,
-       host latency 200 cycles
+   * - streaming reads to distinct lines, host latency 200 cycles
      - at least 0.55 fills a cycle
    * - accelerator access, AR or AW handshake to last R beat or B, under any
        legal host, a snoop storm on one bank included
