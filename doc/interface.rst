@@ -23,9 +23,9 @@ its credits, no port accepts a transfer: every ready output is low, every
 valid output is low and ``link_ready_o`` is low. The host must treat
 ``link_ready_o`` low as a link reset: it sends nothing, discards the device's
 credits and abandons every transaction with this device (the device has
-forgotten them). In the second cycle after ``rst_ni`` rises, the block
-returns its full host-to-device credits in one cycle and raises
-``link_ready_o`` in that same cycle. Device-to-host credit counters start at
+forgotten them). In the cycle after the third rising edge of ``clk_i`` at
+which ``rst_ni`` is high, the block raises ``link_ready_o`` and returns its
+full host-to-device credits. Device-to-host credit counters start at
 zero, and credits the host returns while ``link_ready_o`` is low are
 ignored, so the block sends nothing until the host returns credits after
 link-up. Each device-to-host counter is 12 bits wide and saturates.
@@ -215,8 +215,9 @@ Message encodings
      - GO with E, M or Err, then one data message
    * - 2
      - RdOwnNoData (upgrade)
-     - GO with E or Err; a data message follows only when the device's S
-       copy was invalidated by a snoop before the grant (see below)
+     - GO with E or Err; a data message follows, after GO-E or GO-Err,
+       exactly when the device's S copy was invalidated by a snoop before
+       the grant
    * - 3
      - DirtyEvict
      - GO_WritePull or GO_WritePull_Drop
@@ -338,10 +339,14 @@ device's view of the line when the snoop is resolved:
      - RspSFwdM with data
      - RspIFwdM with data
      - RspVFwdV with data
-   * - being evicted, clean, not yet taken by a snoop
+   * - being evicted with CleanEvict, not yet taken by a snoop
      - RspSHitSE
      - RspIHitSE
      - RspVHitV
+   * - being evicted with CleanEvictNoData
+     - RspIHitI
+     - RspIHitI
+     - RspIHitI
    * - being evicted, already invalidated or forwarded by a snoop
      - RspIHitI
      - RspIHitI
@@ -354,11 +359,12 @@ Requests and grants
 ~~~~~~~~~~~~~~~~~~~
 
 The device keeps at most one request outstanding a line, evictions
-included. A read request always receives one data message, for an Err grant
-too, and grant and data may arrive in either order. When the host has
+included. A RdShared or RdOwn always receives one data message, for an Err
+grant too, and grant and data may arrive in either order. When the host has
 removed the device's S copy with a snoop (RspIHitSE) before granting an
-upgrade, the upgrade's GO-E is followed by a data message, because the host
-no longer records the device as a holder.
+upgrade, the upgrade's GO-E or GO-Err is followed by a data message, because
+the host no longer records the device as a holder. The device answers the
+upgrade's write only after that data message has arrived.
 
 An eviction answered by GO_WritePull sends its data (``bogus`` set when a
 snoop invalidated or forwarded the line in the meantime). GO_WritePull_Drop
@@ -383,7 +389,7 @@ GO_WritePull_Drop:
      - Data message after GO_WritePull_Drop
    * - clear
      - any with data
-     - sent, as for GO_WritePull
+     - sent, and a discard of dirty data that no snoop took is still logged
    * - set
      - CleanEvict
      - none
@@ -407,17 +413,19 @@ data has been sent.
 Ordering between channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The six channels are independent and unordered, with two rules the host
+The six channels are independent and unordered, with three rules the host
 must keep:
 
 1. A snoop never overtakes a grant the host sent earlier for the same line.
 2. The host sends no grant for a line until it has the response and any
    data for every snoop it sent to that line.
+3. Once the host has sent a read's data message, it sends no snoop to that
+   line until it has sent the read's grant.
 
 Several snoops to one line may be pending at once only when they carry the
 same htx. This is the corrected reading of the pending-snoop rule given in
-"Formalising CXL Cache Coherence", Section 4; the two rules above are the
-snoop and grant restrictions of its Section 3. The device answers snoops to one line in the order it received
+"Formalising CXL Cache Coherence", Section 4; the first two rules above are
+the snoop and grant restrictions of its Section 3. The device answers snoops to one line in the order it received
 them. A grant that arrives while a snoop to its line is unanswered, and a
 snoop to a line whose unanswered snoop carries another htx, are logged as
 violations and processed as they come.
@@ -430,7 +438,7 @@ For the two violation checks a snoop counts as unanswered until its response
 has been taken for sending, whatever data it still owes. A grant is checked
 against the snoops unanswered in the cycle it is applied, and a new snoop
 against those unanswered when it is accepted. A grant report carries the
-grant's line and the uqid of the lowest-numbered unanswered snoop to that
+grant's line and the uqid of one of the unanswered snoops to that
 line. Violation reports leave one a cycle. While two or more snoop-rule
 reports wait, the device stops accepting snoops (the host's credits hold
 them back), so only a host that keeps breaking the snoop rules sees snoops
@@ -462,7 +470,8 @@ Where requests meet
    * - discard directive, enable bit set
      - clean or snooped data dropped; dirty data sent and logged
    * - discard directive, enable bit clear
-     - data sent as for GO_WritePull
+     - data sent, and a discard of dirty data that no snoop took is still
+       logged
    * - two AXI writes to one line
      - performed in acceptance order
    * - mode change with misses in flight
@@ -532,10 +541,14 @@ Registers
 
 All registers are 32 bits and are accessed as whole words; PSTRB and PPROT
 are ignored. Every access takes one wait state (PREADY is high in the second
-cycle of the access phase). An access to an undefined or unaligned address,
+cycle of the access phase). A write takes effect at the end of the first
+cycle of its access phase, so the register holds the new value in the cycle
+in which PREADY is high, and ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE one
+cycle later. An access to an undefined or unaligned address,
 a write to a read-only register, and a write of a reserved value (clean-victim
 policy 3, mode 3, both CMD bits set) complete with PSLVERR and have no
-effect. Write-only registers read as zero.
+effect. Write-only registers read as zero. Bits outside the defined fields
+read as zero and are ignored on write.
 
 .. list-table::
    :header-rows: 1
@@ -576,8 +589,8 @@ effect. Write-only registers read as zero.
      - IRQ_ENABLE
      - RW
      - 0
-     - enables for IRQ_STATUS; ``irq_o`` is high, one cycle later, while an
-       enabled status bit is set
+     - enables for IRQ_STATUS; ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE
+       one cycle later and is high while an enabled status bit is set
    * - 0x018
      - CMD
      - WO
@@ -630,16 +643,69 @@ effect. Write-only registers read as zero.
      - STAT i
      - RO
      - 0
-     - statistics, in ``stat_e`` order; 32-bit counters that wrap, cleared
-       only by reset; STAT 11 holds the largest snoop latency seen, counted
-       from the cycle the snoop is accepted on ``h2d_req`` to the cycle its
-       response is valid on ``d2h_rsp``
+     - statistics counter i (table below); 32-bit counters that wrap,
+       cleared only by reset
    * - 0x100 + 32 i
      - REGION i
      - RO
      - invalid
      - +0x00 BASE_LO, +0x04 BASE_HI, +0x08 LIMIT_LO, +0x0C LIMIT_HI,
        +0x10 MODE ([1:0] mode, [2] valid)
+
+The statistics counters are listed in ``stat_e`` order. Hits and misses
+count new accelerator line operations at their first lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - STAT
+     - Name
+     - Counts
+   * - 0
+     - READ_HIT
+     - reads performed at once
+   * - 1
+     - READ_MISS
+     - other reads (a request, join or wait)
+   * - 2
+     - WRITE_HIT
+     - writes performed at once
+   * - 3
+     - WRITE_MISS
+     - other writes, upgrades and WrInvs included
+   * - 4
+     - FILL
+     - fills performed, each a data message applied with GO-I, S, E or M
+       (an upgrade's GO-E with data included, GO-Err not)
+   * - 5
+     - EVICT_DIRTY
+     - DirtyEvict requests sent
+   * - 6
+     - EVICT_CLEAN
+     - CleanEvict requests sent
+   * - 7
+     - EVICT_NODATA
+     - CleanEvictNoData requests sent
+   * - 8
+     - SNOOP_DATA
+     - SnpData accepted
+   * - 9
+     - SNOOP_INV
+     - SnpInv and snoops with the unknown opcode 3 accepted
+   * - 10
+     - SNOOP_CUR
+     - SnpCur accepted
+   * - 11
+     - SNOOP_MAX_LAT
+     - the largest snoop latency seen, saturating at 255, counted from the
+       cycle the snoop is accepted on ``h2d_req`` to the cycle its response
+       is valid on ``d2h_rsp``
+   * - 12
+     - DISCARD
+     - discards honored (data dropped), not every GO_WritePull_Drop
+   * - 13
+     - VIOLATION
+     - violations logged or lost because the log was full
 
 Violation types are 0 no waiting entry, 1 disallowed grant, 2 no credit,
 3 unknown opcode, 4 grant while a snoop is unanswered, 5 snoop from another
@@ -656,15 +722,17 @@ Protocol violations
      - What the block does with the message
    * - response or data naming no entry waiting for it
      - logged, dropped
-   * - grant state the request does not allow
-     - logged, the request completes as Err (SLVERR, nothing installed)
+   * - grant state the request does not allow, or an unknown GO state
+       (5 to 7)
+     - logged as type 1, the request completes as Err (SLVERR, nothing
+       installed)
    * - any grant other than write-pull or discard on an eviction
      - logged, handled as GO_WritePull
    * - message without credit
      - logged, dropped
-   * - unknown opcode or grant state
-     - logged; a snoop is handled as SnpInv, a response naming a live
-       request completes it as Err (an eviction as GO_WritePull)
+   * - unknown opcode
+     - logged as type 3; a snoop is handled as SnpInv, a response naming a
+       live request completes it as Err (an eviction as GO_WritePull)
    * - grant while a snoop to its line is unanswered
      - logged, processed
    * - second pending snoop from another host transaction
@@ -679,7 +747,9 @@ normally, with a new request. A data message for an upgrade that did not
 lose its copy names no entry waiting for data: it is logged and dropped. A
 CleanEvictNoData accepts only GO-I; any other answer is logged and completes
 the eviction. Log entries hold the message's opcode (not the GO state) and,
-for responses and data, the cqid as the tag.
+for responses and data, the cqid as the tag. A data message, which has no
+opcode, is logged with opcode 0, and an entry for a response or data message
+that names no entry has line valid 0.
 
 Performance
 -----------
@@ -696,8 +766,7 @@ Performance
      - 8 cycles
    * - hits a bank can sustain
      - one a cycle
-   * - streaming reads to distinct lines in bursts of four or more lines,
-       host latency 200 cycles
+   * - streaming reads to distinct lines, host latency 200 cycles
      - at least 0.55 fills a cycle
    * - accelerator access, AR or AW handshake to last R beat or B, under any
        legal host, a snoop storm on one bank included
