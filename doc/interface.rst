@@ -335,11 +335,13 @@ device's view of the line when the snoop is resolved:
      - as M; the writes are performed first, then the state change and data
      - same
      - same
-   * - being evicted, dirty, not yet taken by a snoop
+   * - being evicted, eviction not yet answered, dirty, not yet taken by a
+       snoop
      - RspSFwdM with data
      - RspIFwdM with data
      - RspVFwdV with data
-   * - being evicted with CleanEvict, not yet taken by a snoop
+   * - being evicted with CleanEvict, eviction not yet answered, not yet
+       taken by a snoop
      - RspSHitSE
      - RspIHitSE
      - RspVHitV
@@ -348,6 +350,10 @@ device's view of the line when the snoop is resolved:
      - RspIHitI
      - RspIHitI
    * - being evicted, already invalidated or forwarded by a snoop
+     - RspIHitI
+     - RspIHitI
+     - RspIHitI
+   * - eviction answered by the host, data not yet sent
      - RspIHitI
      - RspIHitI
      - RspIHitI
@@ -372,6 +378,10 @@ drops the data when the discard-enable bit is set and the data is clean or
 was taken by a snoop, and otherwise sends it as for GO_WritePull. A discard
 directive for dirty data that no snoop took is also logged. Each eviction
 request gets exactly one answer, and the data message, if any, follows it.
+A snoop accepted in the cycle of the answer or later finds the line invalid,
+and the write-back leaves as the answer decided it. The host therefore takes
+the line's data from the write-back and treats memory as current only once
+the write-back has arrived.
 
 The link carries no message that says a discard was honored. The host's home
 agent knows instead from configuration: system software programs the home
@@ -425,8 +435,8 @@ must keep:
 Several snoops to one line may be pending at once only when they carry the
 same htx. This is the corrected reading of the pending-snoop rule given in
 "Formalising CXL Cache Coherence", Section 4; the first two rules above are
-the snoop and grant restrictions of its Section 3. The device answers snoops to one line in the order it received
-them. A grant that arrives while a snoop to its line is unanswered, and a
+the snoop and grant restrictions of its Section 3. The device answers
+snoops in the order it accepted them, across all lines. A grant that arrives while a snoop to its line is unanswered, and a
 snoop to a line whose unanswered snoop carries another htx, are logged as
 violations and processed as they come.
 
@@ -464,9 +474,16 @@ Where requests meet
      - answered in arrival order, the second from the state the first left
    * - two snoops to one line from different host transactions
      - logged, answered in arrival order
-   * - eviction crossing a snoop
+   * - eviction crossing a snoop, before the eviction is answered
      - the snoop is answered from the victim (table above); the write-back
        then carries ``bogus`` = 1 if the snoop invalidated or forwarded it
+   * - snoop accepted with or after an eviction's answer
+     - RspIHitI; the write-back is unchanged
+   * - eviction answered while a snoop to its line is unanswered (a rule 2
+       violation, logged)
+     - either the snoop is answered from the victim and the write-back
+       carries ``bogus`` = 1 if the snoop invalidated or forwarded it, or it
+       is answered RspIHitI and the write-back is unchanged
    * - discard directive, enable bit set
      - clean or snooped data dropped; dirty data sent and logged
    * - discard directive, enable bit clear
@@ -522,9 +539,11 @@ CleanEvictNoData for S. Modified victims use DirtyEvict.
 A region entry or the default mode changes only through the mode-change
 command. The block stops issuing accelerator accesses to the old and new
 ranges, waits for those in flight, evicts every line in the ranges, waits
-until every eviction has been answered and its data sent, switches the
-mode, resumes and raises the mode-done interrupt. Snoops are served
-throughout. A global flush does the same over all addresses without a
+until every eviction that was open when this walk ended has been answered
+and its data sent or dropped, switches the mode, resumes and raises the
+mode-done interrupt. Snoops and accesses outside the two ranges are served
+throughout. No line of either range is cached once the walk has ended, so
+the evictions waited for include every eviction of a line in the ranges. A global flush does the same over all addresses without a
 switch and raises the flush-done interrupt; completion means that all dirty
 data has been sent to the host.
 
@@ -621,8 +640,9 @@ read as zero and are ignored on write.
      - VLOG_OVERFLOW
      - RO, a write clears
      - 0
-     - violations lost because the log was full, saturating; a write of
-       any value clears it
+     - violations not logged because the log or a report queue in front of
+       it was full, saturating; a write of any value clears it, and the
+       violations lost in the cycle of that write are counted from 0
    * - 0x048
      - VLOG_POP
      - WO
@@ -705,7 +725,7 @@ count new accelerator line operations at their first lookup.
      - discards honored (data dropped), not every GO_WritePull_Drop
    * - 13
      - VIOLATION
-     - violations logged or lost because the log was full
+     - violations, logged or counted in VLOG_OVERFLOW
 
 Violation types are 0 no waiting entry, 1 disallowed grant, 2 no credit,
 3 unknown opcode, 4 grant while a snoop is unanswered, 5 snoop from another
