@@ -172,8 +172,7 @@ module chx_dcoh
   logic                           axi_trk_pull_ready;
   logic                           axi_trk_pull_done_valid;
   trk_idx_t                       axi_trk_pull_done_idx;
-  logic                           trk_snp_grant_valid;
-  line_addr_t                     trk_snp_grant_line;
+  snoop_grant_t                   trk_snp_grant;
   logic          [     BANKS-1:0] trk_snp_link_valid;
   snp_link_t     [     BANKS-1:0] trk_snp_link;
   snp_idx_t      [     BANKS-1:0] trk_snp_next_idx;
@@ -362,8 +361,7 @@ module chx_dcoh
       .axi_trk_pull_ready_i        (axi_trk_pull_ready),
       .axi_trk_pull_done_valid_i   (axi_trk_pull_done_valid),
       .axi_trk_pull_done_idx_i     (axi_trk_pull_done_idx),
-      .trk_snp_grant_valid_o       (trk_snp_grant_valid),
-      .trk_snp_grant_line_o        (trk_snp_grant_line),
+      .trk_snp_grant_o             (trk_snp_grant),
       .trk_snp_link_valid_o        (trk_snp_link_valid),
       .trk_snp_link_o              (trk_snp_link),
       .trk_snp_next_idx_o          (trk_snp_next_idx),
@@ -399,8 +397,7 @@ module chx_dcoh
       .hif_snp_rsp_ready_i      (hif_snp_rsp_ready),
       .hif_snp_data_sent_valid_i(hif_snp_data_sent_valid),
       .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx),
-      .trk_snp_grant_valid_i    (trk_snp_grant_valid),
-      .trk_snp_grant_line_i     (trk_snp_grant_line),
+      .trk_snp_grant_i          (trk_snp_grant),
       .trk_snp_link_valid_i     (trk_snp_link_valid),
       .trk_snp_link_i           (trk_snp_link),
       .trk_snp_next_idx_i       (trk_snp_next_idx),

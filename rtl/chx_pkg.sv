@@ -150,6 +150,12 @@ package chx_pkg;
     logic [CQID_W-1:0] cqid;
   } h2d_rsp_t;
 
+  typedef struct packed {
+    logic valid;
+    logic [1:0] opcode;
+    line_addr_t line;
+  } snoop_grant_t;
+
   // H2D data channel
   typedef struct packed {
     logic [CQID_W-1:0] cqid;

@@ -22,8 +22,7 @@ module chx_snoop_engine
     input  logic                     hif_snp_rsp_ready_i,
     input  logic                     hif_snp_data_sent_valid_i,
     input  snp_idx_t                 hif_snp_data_sent_idx_i,
-    input  logic                     trk_snp_grant_valid_i,
-    input  line_addr_t               trk_snp_grant_line_i,
+    input  snoop_grant_t             trk_snp_grant_i,
     input  logic         [BANKS-1:0] trk_snp_link_valid_i,
     input  snp_link_t    [BANKS-1:0] trk_snp_link_i,
     input  snp_idx_t     [BANKS-1:0] trk_snp_next_idx_i,
@@ -375,8 +374,7 @@ module chx_snoop_engine
       .entry_line_i         (entry_line_q),
       .entry_htx_i          (entry_htx_q),
       .entry_uqid_i         (entry_uqid_q),
-      .trk_snp_grant_valid_i(trk_snp_grant_valid_i),
-      .trk_snp_grant_line_i (trk_snp_grant_line_i),
+      .trk_snp_grant_i      (trk_snp_grant_i),
       .accept_allow_o       (accept_allow),
       .snp_ctl_vio_o        (snp_ctl_vio_o)
   );

@@ -13,8 +13,7 @@ module chx_snoop_engine_rules
     input  line_addr_t [ENTRIES-1:0] entry_line_i,
     input  htx_t       [ENTRIES-1:0] entry_htx_i,
     input  uqid_t      [ENTRIES-1:0] entry_uqid_i,
-    input  logic                     trk_snp_grant_valid_i,
-    input  line_addr_t               trk_snp_grant_line_i,
+    input  snoop_grant_t             trk_snp_grant_i,
     output logic                     accept_allow_o,
     output violation_t               snp_ctl_vio_o
 );
@@ -38,6 +37,7 @@ module chx_snoop_engine_rules
   h2d_req_t                          check_req_q;
   logic        [        ENTRIES-1:0] check_open_q;
   logic                              grant_valid_q;
+  logic        [                1:0] grant_opcode_q;
   line_addr_t                        grant_line_q;
   logic        [        ENTRIES-1:0] grant_open_q;
   logic        [        ENTRIES-1:0] conflict_match;
@@ -67,7 +67,7 @@ module chx_snoop_engine_rules
       grant_valid_q <= 1'b0;
     end else begin
       check_valid_q <= accept_valid_i;
-      grant_valid_q <= trk_snp_grant_valid_i;
+      grant_valid_q <= trk_snp_grant_i.valid;
     end
   end
 
@@ -76,8 +76,9 @@ module chx_snoop_engine_rules
       check_req_q  <= accept_req_i;
       check_open_q <= entry_open_i;
     end
-    if (trk_snp_grant_valid_i) begin
-      grant_line_q <= trk_snp_grant_line_i;
+    if (trk_snp_grant_i.valid) begin
+      grant_opcode_q <= trk_snp_grant_i.opcode;
+      grant_line_q <= trk_snp_grant_i.line;
       grant_open_q <= entry_open_i;
     end
   end
@@ -134,7 +135,7 @@ module chx_snoop_engine_rules
       vio_d.valid = 1'b1;
       vio_d.kind = VIO_GRANT_SNOOPED;
       vio_d.channel = CH_H2D_RSP;
-      vio_d.opcode = 4'(H2D_GO);
+      vio_d.opcode = 4'(grant_opcode_q);
       vio_d.tag = entry_uqid_i[grant_first_idx];
       vio_d.line_valid = 1'b1;
       vio_d.line = grant_line_q;

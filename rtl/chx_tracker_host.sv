@@ -42,8 +42,7 @@ module chx_tracker_host
     input  logic     axi_trk_pull_ready_i,
 
     // Grants seen by the snoop engine
-    output logic       trk_snp_grant_valid_o,
-    output line_addr_t trk_snp_grant_line_o,
+    output snoop_grant_t trk_snp_grant_o,
 
     // Answers applied to one entry
     output trk_idx_t  rsp_idx_o,
@@ -184,8 +183,9 @@ module chx_tracker_host
   assign trk_evb_pull_valid_o = evb_pull_valid_q;
   assign trk_evb_pull_o = evb_pull_q;
 
-  assign trk_snp_grant_valid_o = rsp_live;
-  assign trk_snp_grant_line_o = entry_line_i[rsp_idx];
+  assign trk_snp_grant_o.valid = rsp_live;
+  assign trk_snp_grant_o.opcode = hif_trk_rsp_i.opcode;
+  assign trk_snp_grant_o.line = entry_line_i[rsp_idx];
 
   // Log answers that name no waiting entry or break the grant rules
   always_comb begin

@@ -28,6 +28,7 @@ module chx_tracker_chk
     input logic                         axi_trk_pull_ready_i,
     input logic                         hif_trk_rsp_valid_i,
     input logic                         trk_snp_grant_valid_o,
+    input logic                         trk_snp_grant_opcode_matches,
     input logic       [ENTRIES-1:0] entry_valid,
     input trk_kind_e  [ENTRIES-1:0] entry_kind,
     input logic       [ENTRIES-1:0] entry_free,
@@ -307,9 +308,11 @@ module chx_tracker_chk
     cover property (32'(evict_live_q[bank]) > VB_BANK_ENTRIES);
   end
 
-  // A grant report needs a response in the same cycle
+  // A grant report needs a response in the same cycle, and carries its opcode
   a_grant_report :
   assert property (trk_snp_grant_valid_o |-> hif_trk_rsp_valid_i);
+  a_grant_report_opcode :
+  assert property (trk_snp_grant_valid_o |-> trk_snp_grant_opcode_matches);
   c_grant_report :
   cover property (trk_snp_grant_valid_o);
 
@@ -340,7 +343,8 @@ bind chx_tracker chx_tracker_chk #(
     .trk_axi_pull_o              (trk_axi_pull_o),
     .axi_trk_pull_ready_i        (axi_trk_pull_ready_i),
     .hif_trk_rsp_valid_i         (hif_trk_rsp_valid_i),
-    .trk_snp_grant_valid_o       (trk_snp_grant_valid_o),
+    .trk_snp_grant_valid_o       (trk_snp_grant_o.valid),
+    .trk_snp_grant_opcode_matches(trk_snp_grant_o.opcode == hif_trk_rsp_i.opcode),
     .entry_valid                 (entry_valid),
     .entry_kind                  (entry_kind),
     .entry_free                  (entry_free),

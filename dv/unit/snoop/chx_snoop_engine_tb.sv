@@ -59,6 +59,7 @@ module chx_snoop_engine_tb;
 
   typedef struct {
     vio_type_e  kind;
+    logic [3:0] opcode;
     line_addr_t line;
     uqid_t      tags[$];
     longint     cycle;
@@ -83,7 +84,9 @@ module chx_snoop_engine_tb;
   logic hif_snp_data_sent_valid;
   snp_idx_t hif_snp_data_sent_idx;
   logic trk_snp_grant_valid;
+  logic [1:0] trk_snp_grant_opcode;
   line_addr_t trk_snp_grant_line;
+  snoop_grant_t trk_snp_grant;
   logic [BANKS-1:0] trk_snp_link_valid;
   snp_link_t [BANKS-1:0] trk_snp_link;
   snp_idx_t [BANKS-1:0] trk_snp_next_idx;
@@ -96,6 +99,12 @@ module chx_snoop_engine_tb;
   logic [7:0] snp_ctl_latency;
   violation_t snp_ctl_vio;
   stat_events_t snp_ctl_stat;
+
+  assign trk_snp_grant = '{
+          valid: trk_snp_grant_valid,
+          opcode: trk_snp_grant_opcode,
+          line: trk_snp_grant_line
+      };
 
   chx_snoop_engine u_dut (
       .clk_i                    (clk),
@@ -115,8 +124,7 @@ module chx_snoop_engine_tb;
       .hif_snp_rsp_ready_i      (hif_snp_rsp_ready),
       .hif_snp_data_sent_valid_i(hif_snp_data_sent_valid),
       .hif_snp_data_sent_idx_i  (hif_snp_data_sent_idx),
-      .trk_snp_grant_valid_i    (trk_snp_grant_valid),
-      .trk_snp_grant_line_i     (trk_snp_grant_line),
+      .trk_snp_grant_i          (trk_snp_grant),
       .trk_snp_link_valid_i     (trk_snp_link_valid),
       .trk_snp_link_i           (trk_snp_link),
       .trk_snp_next_idx_i       (trk_snp_next_idx),
@@ -295,9 +303,11 @@ module chx_snoop_engine_tb;
     return snoops.size() - 1;
   endfunction
 
-  function automatic void expect_violation(vio_type_e kind, line_addr_t line, uqid_t tags[$]);
+  function automatic void expect_violation(vio_type_e kind, logic [3:0] opcode, line_addr_t line,
+                                           uqid_t tags[$]);
     expected_vio_t item;
     item.kind  = kind;
+    item.opcode = opcode;
     item.line  = line;
     item.tags  = tags;
     item.cycle = cycle;
@@ -404,6 +414,7 @@ module chx_snoop_engine_tb;
 
     // Grants, legal unless this phase breaks the rule
     trk_snp_grant_line = line_pool[$urandom_range(LinePool-1)];
+    trk_snp_grant_opcode = 2'($urandom_range(2));
     if (chance(percent_grant)) begin
       htx_t unused_htx;
       trk_snp_grant_valid = 1'b1;
@@ -591,13 +602,13 @@ module chx_snoop_engine_tb;
       if (hif_snp_req_age > snp_age_t'(100)) long_waits++;
       if (entry.raw_opcode == 2'd3) begin
         tags = '{entry.uqid};
-        expect_violation(VIO_BAD_OPCODE, entry.line, tags);
+        expect_violation(VIO_BAD_OPCODE, 4'(entry.raw_opcode), entry.line, tags);
         bad_opcodes++;
       end
       open_tags(entry.line, 1'b1, entry.htx, tags);
       if (tags.size() > 0) begin
         tags = '{entry.uqid};
-        expect_violation(VIO_SNOOP_CONFLICT, entry.line, tags);
+        expect_violation(VIO_SNOOP_CONFLICT, 4'(entry.raw_opcode), entry.line, tags);
         conflicts++;
       end
       live.push_back(request_uid);
@@ -615,7 +626,7 @@ module chx_snoop_engine_tb;
       uqid_t tags[$];
       open_tags(trk_snp_grant_line, 1'b0, '0, tags);
       if (tags.size() > 0) begin
-        expect_violation(VIO_GRANT_SNOOPED, trk_snp_grant_line, tags);
+        expect_violation(VIO_GRANT_SNOOPED, 4'(trk_snp_grant_opcode), trk_snp_grant_line, tags);
         grant_violations++;
       end
     end
@@ -739,6 +750,7 @@ module chx_snoop_engine_tb;
       int found = -1;
       foreach (expected_vios[position]) begin
         if (found < 0 && expected_vios[position].kind == snp_ctl_vio.kind &&
+            expected_vios[position].opcode == snp_ctl_vio.opcode &&
             expected_vios[position].line == snp_ctl_vio.line) begin
           for (int tag = 0; tag < expected_vios[position].tags.size(); tag++) begin
             if (expected_vios[position].tags[tag] == snp_ctl_vio.tag) found = position;
@@ -746,13 +758,15 @@ module chx_snoop_engine_tb;
         end
       end
       check(found >= 0, $sformatf(
-            "unexpected violation kind %0d line %0h tag %0h",
+            "unexpected violation kind %0d opcode %0d line %0h tag %0h",
             snp_ctl_vio.kind,
+            snp_ctl_vio.opcode,
             snp_ctl_vio.line,
             snp_ctl_vio.tag
             ));
       if (found >= 0) begin
         check(snp_ctl_vio.line_valid, "violation without its line");
+        check(snp_ctl_vio.lost == '0, "snoop rule reports counted as lost");
         check(
             snp_ctl_vio.channel == (snp_ctl_vio.kind == VIO_GRANT_SNOOPED ? CH_H2D_RSP :
                                       CH_H2D_REQ),
@@ -937,6 +951,7 @@ module chx_snoop_engine_tb;
     hif_snp_data_sent_valid = 1'b0;
     hif_snp_data_sent_idx = '0;
     trk_snp_grant_valid = 1'b0;
+    trk_snp_grant_opcode = '0;
     trk_snp_grant_line = '0;
     trk_snp_link_valid = '0;
     trk_snp_link = '0;

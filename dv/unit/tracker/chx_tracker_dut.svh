@@ -37,8 +37,7 @@
   logic axi_pull_ready;
   logic axi_done_valid;
   trk_idx_t axi_done_idx;
-  logic grant_valid;
-  line_addr_t grant_line;
+  snoop_grant_t grant;
   logic [BANKS-1:0] snoop_link_valid;
   snp_link_t [BANKS-1:0] snoop_link;
   snp_idx_t [BANKS-1:0] snoop_next_idx;
@@ -92,8 +91,7 @@
       .axi_trk_pull_ready_i        (axi_pull_ready),
       .axi_trk_pull_done_valid_i   (axi_done_valid),
       .axi_trk_pull_done_idx_i     (axi_done_idx),
-      .trk_snp_grant_valid_o       (grant_valid),
-      .trk_snp_grant_line_o        (grant_line),
+      .trk_snp_grant_o             (grant),
       .trk_snp_link_valid_o        (snoop_link_valid),
       .trk_snp_link_o              (snoop_link),
       .trk_snp_next_idx_o          (snoop_next_idx),

@@ -185,6 +185,7 @@ module chx_tracker_tb;
   trk_idx_t rsp_pending_cqid;
   bit grant_expected;
   line_addr_t grant_expected_line;
+  logic [1:0] grant_expected_opcode;
   int unsigned fill_stat_window;
   int unsigned fill_seen_window;
   int unsigned errors;
@@ -918,6 +919,7 @@ module chx_tracker_tb;
     go_state_e state = go_state_e'(message.state);
     grant_expected = entry.live && !entry.freed && entry.response_wait;
     grant_expected_line = entry.line;
+    grant_expected_opcode = message.opcode;
     if (!(entry.live && !entry.freed && entry.response_wait)) begin
       vio_expected.push_back('{VIO_NO_ENTRY, CH_H2D_RSP, UQID_W'(message.cqid)});
       return;
@@ -1329,8 +1331,10 @@ module chx_tracker_tb;
           axi_pull.trk_idx, axi_done_valid, axi_done_idx, rsp_valid, rsp.cqid, rsp.opcode,
           describe(entries[traced]));
     end
-    check(grant_valid == grant_expected, "grant report valid differs");
-    check(!grant_expected || (grant_line == grant_expected_line), "grant report line differs");
+    check(grant.valid == grant_expected, "grant report valid differs");
+    check(!grant_expected || (grant.line == grant_expected_line), "grant report line differs");
+    check(!grant_expected || (grant.opcode == grant_expected_opcode),
+          "grant report opcode differs");
 
     // Monitor: fill buffer reads, which may name the slot of data arriving in this cycle
     if (fill_read_valid) begin
