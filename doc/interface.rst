@@ -608,8 +608,8 @@ effect. Write-only registers read as zero.
      - VLOG_OVERFLOW
      - RO, a write clears
      - 0
-     - violations lost because the log was full, saturating; a write of
-       any value clears it
+     - violations lost because the log or a report queue before it was
+       full, saturating; a write of any value clears it
    * - 0x048
      - VLOG_POP
      - WO

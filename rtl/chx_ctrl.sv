@@ -34,7 +34,8 @@ module chx_ctrl
 );
 
   localparam int unsigned VioSources = 4;
-  localparam int unsigned VioCountW = $clog2(VioSources + 1);
+  // A source gives a report and up to three lost ones a cycle
+  localparam int unsigned VioCountW = $clog2(VioSources * 4 + 1);
   localparam int unsigned VlogCountW = $clog2(VLOG_ENTRIES + 1);
 
   violation_t [VioSources-1:0] vio;
@@ -58,10 +59,11 @@ module chx_ctrl
   // Violations in log order
   assign vio = {evb_ctl_vio_i, snp_ctl_vio_i, trk_ctl_vio_i, hif_ctl_vio_i};
 
+  // Count the reports and those the queues before the log dropped
   always_comb begin
     vio_count = '0;
     for (int unsigned source = 0; source < VioSources; source++) begin
-      vio_count = vio_count + VioCountW'(vio[source].valid);
+      vio_count = vio_count + VioCountW'(vio[source].valid) + VioCountW'(vio[source].lost);
     end
   end
 

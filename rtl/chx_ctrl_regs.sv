@@ -106,10 +106,10 @@ module chx_ctrl_regs
 
   // Strobes and protection are not used, every write sets the whole register
   logic [6:0] unused_apb_fields;
-  logic unused_head_valid;
+  logic [2:0] unused_head_fields;
 
   assign unused_apb_fields = {apb_req_i.pstrb, apb_req_i.pprot};
-  assign unused_head_valid = vlog_head_i.valid;
+  assign unused_head_fields = {vlog_head_i.valid, vlog_head_i.lost};
   assign address = apb_req_i.paddr;
   assign write_data = apb_req_i.pwdata;
   assign write = apb_req_i.pwrite;

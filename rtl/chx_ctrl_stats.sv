@@ -4,8 +4,8 @@ module chx_ctrl_stats
   import chx_pkg::*;
 #(
     localparam int unsigned Sources = BANKS + 3,
-    localparam int unsigned StepW = $clog2(Sources + 1),
-    localparam int unsigned VioW = 3
+    localparam int unsigned VioW = 5,
+    localparam int unsigned StepW = ($clog2(Sources + 1) > VioW) ? $clog2(Sources + 1) : VioW
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,

@@ -6,7 +6,7 @@ module chx_ctrl_vlog
     parameter int unsigned INPUTS = 4,
     localparam int unsigned PointerW = $clog2(VLOG_ENTRIES),
     localparam int unsigned CountW = $clog2(VLOG_ENTRIES + 1),
-    localparam int unsigned InputCountW = $clog2(INPUTS + 1)
+    localparam int unsigned InputCountW = $clog2(INPUTS * 4 + 1)
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -48,7 +48,7 @@ module chx_ctrl_vlog
     return rotated;
   endfunction
 
-  // Log the inputs in order while there is room, count the rest as lost
+  // Log the inputs in order while there is room, count the rest and those dropped before as lost
   always_comb begin
     pushed = '0;
     lost   = '0;
@@ -64,7 +64,8 @@ module chx_ctrl_vlog
       push[input_index] = vio_i[input_index].valid && room;
       push_position[input_index] = rotate(write_position_q, ahead);
       pushed = pushed + InputCountW'(push[input_index]);
-      lost = lost + InputCountW'(vio_i[input_index].valid && !push[input_index]);
+      lost = lost + InputCountW'(vio_i[input_index].valid && !push[input_index]) +
+          InputCountW'(vio_i[input_index].lost);
     end
   end
 

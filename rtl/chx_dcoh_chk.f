@@ -14,7 +14,9 @@ rtl/chk/chx_evict_engine_chk.sv
 rtl/chk/chx_host_if_chk.sv
 rtl/chk/chx_host_if_d2h_chk.sv
 rtl/chk/chx_host_if_h2d_chk.sv
+rtl/chk/chx_host_if_vio_queue_chk.sv
 rtl/chk/chx_snoop_engine_chk.sv
+rtl/chk/chx_snoop_engine_rules_chk.sv
 rtl/chk/chx_snoop_engine_dispatch_chk.sv
 rtl/chk/chx_tag_pipe_chk.sv
 rtl/chk/chx_tag_pipe_wdb_chk.sv

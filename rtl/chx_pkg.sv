@@ -331,6 +331,7 @@ package chx_pkg;
     logic [UQID_W-1:0] tag;
     logic line_valid;
     line_addr_t line;
+    logic [1:0] lost;
   } violation_t;
 
   // Region table and configuration

@@ -19,17 +19,13 @@ module chx_tracker_vio
   logic [CountWidth-1:0] count_q;
   logic [CountWidth-1:0] count_d;
   logic queue_enable;
-
-  // Reports lost to a full queue; the checker covers it
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic overflow;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] lost;
 
   // Pop the head to the output, then append the new reports in source order
   always_comb begin
-    queue_d  = queue_q;
-    count_d  = count_q;
-    overflow = 1'b0;
+    queue_d = queue_q;
+    count_d = count_q;
+    lost = '0;
     if (count_d != '0) begin
       for (int unsigned position = 0; position < DEPTH - 1; position++) begin
         queue_d[position] = queue_q[position+1];
@@ -43,10 +39,13 @@ module chx_tracker_vio
           queue_d[count_d] = vio_i[source];
           count_d = count_d + 1'b1;
         end else begin
-          overflow = 1'b1;
+          lost = lost + 1'b1;
         end
       end
     end
+
+    // Pass the reports dropped for want of room with the next head, which leaves next cycle
+    queue_d[0].lost = lost;
   end
 
   assign queue_enable = (count_q != '0) || (|vio_i);

@@ -1,7 +1,9 @@
 rtl/chk/chx_snoop_engine_chk.sv
+rtl/chk/chx_snoop_engine_rules_chk.sv
 rtl/chk/chx_evict_engine_chk.sv
 rtl/chk/chx_host_if_chk.sv
 rtl/chk/chx_host_if_h2d_chk.sv
+rtl/chk/chx_host_if_vio_queue_chk.sv
 rtl/chk/chx_host_if_d2h_chk.sv
 rtl/chk/chx_ctrl_chk.sv
 rtl/chk/chx_ctrl_walk_chk.sv

@@ -21,6 +21,10 @@ module chx_ctrl_chk
     input logic                                     mode_done,
     input logic                                     flush_done,
     input logic        [$clog2(VLOG_ENTRIES+1)-1:0] vlog_count,
+    input logic                                     vlog_pop,
+    input logic                                     vlog_overflow_clear,
+    input logic        [                      31:0] vlog_overflow,
+    input violation_t  [                       3:0] vio_q,
     input logic                                     irq_o
 );
 
@@ -94,6 +98,26 @@ module chx_ctrl_chk
   c_vlog_full :
   cover property (vlog_count == ($clog2(VLOG_ENTRIES + 1))'(VLOG_ENTRIES));
 
+  // Every report reaching the log is held or counted as lost, with those lost before it
+  logic [31:0] reported;
+  logic [31:0] log_gain;
+
+  always_comb begin
+    reported = '0;
+    for (int unsigned source = 0; source < 4; source++) begin
+      reported += 32'(vio_q[source].valid) + 32'(vio_q[source].lost);
+    end
+  end
+
+  assign log_gain = 32'(vlog_count) + 32'($past(vlog_pop && (vlog_count != '0))) -
+      32'($past(vlog_count));
+
+  a_vlog_accounted :
+  assert property (!$past(vlog_overflow_clear) && ($past(vlog_overflow) < 32'hffff_ff00) |->
+      (log_gain + vlog_overflow - $past(vlog_overflow) == $past(reported)));
+  c_vlog_queue_lost :
+  cover property (|{vio_q[0].lost, vio_q[1].lost, vio_q[2].lost, vio_q[3].lost});
+
   a_outputs_known :
   assert property (!$isunknown(
       {irq_o, ctl_drain_active_o, ctl_bank_walk_valid_o, pready, pslverr}
@@ -122,5 +146,9 @@ bind chx_ctrl chx_ctrl_chk u_chx_ctrl_chk (
     .mode_done            (mode_done),
     .flush_done           (flush_done),
     .vlog_count           (vlog_count),
+    .vlog_pop             (vlog_pop),
+    .vlog_overflow_clear  (vlog_overflow_clear),
+    .vlog_overflow        (vlog_overflow),
+    .vio_q                (vio_q),
     .irq_o                (irq_o)
 );

@@ -117,6 +117,7 @@ module chx_ctrl_tb;
   int retries_seen;
   int evictions_started;
   int violations_generated;
+  int queue_lost;
   int axi_busy_timer;
   int range_busy_timer;
   int evict_timer;
@@ -138,6 +139,7 @@ module chx_ctrl_tb;
     ref_next_mode = '0;
     ref_vlog.delete();
     ref_overflow = 0;
+    queue_lost = 0;
     for (int unsigned stat = 0; stat < STATS; stat++) ref_stat[stat] = 0;
   endfunction
 
@@ -382,6 +384,16 @@ module chx_ctrl_tb;
           end else begin
             ref_overflow++;
           end
+        end
+
+        // Reports a queue before the log dropped count as lost violations
+        if (vio_enable && $urandom_range(1, 400) <= vio_percent) begin
+          vio_in[source].lost = 2'($urandom_range(1, 3));
+          ref_stat[STAT_VIOLATION] += vio_in[source].lost;
+          ref_overflow += vio_in[source].lost;
+          violations_generated += vio_in[source].lost;
+          queue_lost += vio_in[source].lost;
+          ref_irq_status[IRQ_VIOLATION] = 1'b1;
         end
       end
     end
@@ -643,6 +655,7 @@ module chx_ctrl_tb;
     read_check(REG_VLOG_COUNT);
     read_check(REG_VLOG_INFO);
     check(ref_overflow > 0, "the log never overflowed");
+    check(queue_lost > 0, "no report was lost before the log");
     write_check(REG_IRQ_ENABLE, 32'h0);
   endtask
 

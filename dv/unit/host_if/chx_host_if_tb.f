@@ -11,4 +11,5 @@ rtl/chx_host_if.sv
 dv/unit/host_if/chx_host_if_tb.sv
 rtl/chk/chx_host_if_chk.sv
 rtl/chk/chx_host_if_h2d_chk.sv
+rtl/chk/chx_host_if_vio_queue_chk.sv
 rtl/chk/chx_host_if_d2h_chk.sv

@@ -175,6 +175,7 @@ module chx_host_if_tb;
   int pending_rsp_return;
   int pending_data_return;
   int vio_room;
+  int vio_lost_due;
   int expected_req_return;
   int expected_rsp_return;
   int expected_rsp_return_next;
@@ -190,6 +191,7 @@ module chx_host_if_tb;
   int unsigned fills_passed;
   int unsigned fill_reads;
   int unsigned violations_seen;
+  int unsigned violations_lost;
   int unsigned requests_sent;
   int unsigned responses_sent;
   int unsigned data_sent;
@@ -270,6 +272,7 @@ module chx_host_if_tb;
     snoop_arrival.delete();
     engine_held = 0;
     vio_queue.delete();
+    vio_lost_due = 0;
     for (int unsigned slot = 0; slot < FILL_ENTRIES; slot++) slot_held[slot] = 1'b0;
     expect_rsp = 1'b0;
     expect_data = 1'b0;
@@ -365,10 +368,17 @@ module chx_host_if_tb;
       fill_reads++;
     end
 
-    // Violations leave one a cycle, room is what was free at the start of the cycle
+    // Violations leave one a cycle, room is what was free at the start of the cycle, and those
+    // dropped in the cycle before are counted beside them
     vio_room = int'(VioQueueDepth) - vio_queue.size();
+    check(int'(hif_ctl_vio.lost) == vio_lost_due, "lost violation count differs from the reference");
+    violations_lost += vio_lost_due;
+    vio_lost_due = 0;
     if (vio_queue.size() > 0) begin
-      check(hif_ctl_vio == vio_queue[0], "violation differs from the reference");
+      violation_t vio_out;
+      vio_out = hif_ctl_vio;
+      vio_out.lost = '0;
+      check(vio_out == vio_queue[0], "violation differs from the reference");
       void'(vio_queue.pop_front());
       violations_seen++;
     end else begin
@@ -590,11 +600,14 @@ module chx_host_if_tb;
     end
     if (expect_rsp) expected_rsp_return_next = 1;
 
-    // Violations queue behind the ones not yet out, while the queue has room
+    // Violations queue behind the ones not yet out, while the queue has room, and the rest are lost
     begin
       violation_t vio;
       int room;
       room = vio_room;
+      vio_lost_due = int'(h2d_req_valid && !req_accept) + int'(h2d_rsp_valid && !rsp_accept) +
+          int'(h2d_data_valid && !data_accept) - ((room > 0) ? room : 0);
+      if (vio_lost_due < 0) vio_lost_due = 0;
       if (h2d_req_valid && !req_accept && room > 0) begin
         vio = '0;
         vio.valid = 1'b1;
@@ -814,6 +827,7 @@ module chx_host_if_tb;
     fills_passed = 0;
     fill_reads = 0;
     violations_seen = 0;
+    violations_lost = 0;
     requests_sent = 0;
     responses_sent = 0;
     data_sent = 0;
@@ -908,15 +922,16 @@ module chx_host_if_tb;
     check(saturated_ages > 0, "no snoop waited long enough to saturate its age");
     check(fills_passed > 1000 && fill_reads > 500, "too few fills");
     check(violations_seen > 20, "too few violations");
+    check(violations_lost > 0, "no violation was lost to a full queue");
     check(share_slots > 5, "too few shared slots");
     check(snoop_data_sent > 1000, "too little snoop data");
     check(requests_sent > 1000 && responses_sent > 1000, "too few requests or responses");
     check(resets >= 2, "too few resets");
 
     $display(
-        "%0d snoops, %0d responses, %0d fills, %0d fill reads, %0d violations, %0d requests, %0d data, %0d shared slots, %0d errors",
-        snoops_passed, responses_passed, fills_passed, fill_reads, violations_seen, requests_sent,
-        data_sent, share_slots, errors);
+        "%0d snoops, %0d responses, %0d fills, %0d fill reads, %0d violations (%0d lost), %0d requests, %0d data, %0d shared slots, %0d errors",
+        snoops_passed, responses_passed, fills_passed, fill_reads, violations_seen,
+        violations_lost, requests_sent, data_sent, share_slots, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

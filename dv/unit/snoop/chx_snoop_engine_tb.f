@@ -6,6 +6,7 @@ rtl/chx_snoop_engine_rsp.sv
 rtl/chx_snoop_engine_rules.sv
 rtl/chx_snoop_engine.sv
 rtl/chk/chx_snoop_engine_chk.sv
+rtl/chk/chx_snoop_engine_rules_chk.sv
 rtl/chk/chx_snoop_engine_ref.sv
 rtl/chk/chx_snoop_engine_inv_chk.sv
 dv/unit/snoop/chx_snoop_engine_tb.sv

@@ -219,6 +219,7 @@ module chx_tracker_tb;
   int unsigned errors_granted;
   int unsigned strays;
   int unsigned vio_seen;
+  int unsigned vio_lost;
   int unsigned cam_hits;
   int unsigned masked_frees;
   int unsigned resets;
@@ -1125,7 +1126,8 @@ module chx_tracker_tb;
       if (data_expected(entry) && ($urandom_range(0, 3) == 0)) host_send_data(req.cqid);
     end
 
-    // Monitor: violations
+    // Monitor: violations, and those the queue dropped, which stay unmatched
+    vio_lost += vio.lost;
     if (vio.valid) begin
       int found = -1;
       vio_seen++;
@@ -1663,8 +1665,9 @@ module chx_tracker_tb;
                  describe(entries[index]));
       end
     end
-    check(vio_expected.size() == 0, $sformatf(
-          "%0d expected violations never reported", vio_expected.size()));
+    check(vio_expected.size() == vio_lost, $sformatf(
+          "%0d expected violations never reported, %0d counted as lost", vio_expected.size(),
+          vio_lost));
     check(fill_stat_window == fill_seen_window, $sformatf(
           "%0d fill statistics pulses for %0d fills", fill_stat_window, fill_seen_window));
     for (int unsigned kind = 0; kind < 3; kind++) begin
@@ -1703,8 +1706,9 @@ module chx_tracker_tb;
              end_cycle, ops_done, ops_error, joins, fills_seen, replays);
     $display("%0d evictions, %0d uncached writes, %0d upgrades (%0d lost), %0d waits", evictions,
              wrinvs, upgrades, lost_upgrades, waits);
-    $display("%0d snoops (%0d kept), %0d error grants, %0d strays, %0d violations, %0d CAM hits",
-             snoop_ops, snoops_kept, errors_granted, strays, vio_seen, cam_hits);
+    $display(
+        "%0d snoops (%0d kept), %0d error grants, %0d strays, %0d violations (%0d lost), %0d CAM hits",
+        snoop_ops, snoops_kept, errors_granted, strays, vio_seen, vio_lost, cam_hits);
     $display("%0d lookups masked a freed entry, %0d resets", masked_frees, resets);
     $display("%0d deferred snoop links (%0d folded into a fill, %0d complete at once), longest list %0d",
              snoop_links, snoops_folded, snoops_complete, longest_snoop_list);
