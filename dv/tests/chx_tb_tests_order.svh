@@ -24,13 +24,13 @@ typedef enum int {
   ORDER_CREDIT_NONE
 } order_credit_e;
 
-// Port monitor state. Credits are counted as the device sees them: a credit on
+// Port monitor state. A snoop is accepted in the cycle its valid is high, because the host
+// sends only with a credit. Credits are counted as the device sees them, so a credit on
 // d2h_rsp_credit_i in cycle t can be spent from cycle t+1.
 bit order_watch;
 bit order_latency_check;
 order_credit_e order_credit_mode;
 longint order_credits;
-longint order_accepted;
 longint order_responses;
 
 // Snoops accepted and not yet answered, oldest first
@@ -40,7 +40,6 @@ longint order_open_line[$];
 bit order_open_credit[$];
 bit order_open_passed[$];
 
-longint order_accept_cycle[256];
 longint order_answer_cycle[256];
 int order_answer_opcode[256];
 
@@ -66,7 +65,6 @@ longint order_h2d_last[3];
 longint order_h2d_count[3];
 longint order_grant_cycle[$];
 int order_grant_cqid[$];
-int order_grant_opcode[$];
 int order_evict_cqid[longint];
 
 task automatic order_clear();
@@ -150,9 +148,7 @@ always @(posedge clk) begin
       order_open_line.push_back(longint'(h2d_req.line));
       order_open_credit.push_back(1'b1);
       order_open_passed.push_back(1'b0);
-      order_accept_cycle[uqid] = cycle;
       order_answer_cycle[uqid] = -1;
-      order_accepted++;
     end
 
     // A snoop has its credit in hand while the device holds more credits than there are
@@ -168,7 +164,6 @@ always @(posedge clk) begin
       order_note_h2d(1);
       order_grant_cycle.push_back(cycle);
       order_grant_cqid.push_back(int'(h2d_rsp.cqid));
-      order_grant_opcode.push_back(int'(h2d_rsp.opcode));
     end
     if (h2d_data_valid === 1'b1) order_note_h2d(2);
     if (d2h_req_valid === 1'b1 && d2h_req.opcode == D2H_DIRTY_EVICT)
@@ -243,7 +238,7 @@ endtask
 
 task automatic order_wait_open_empty(input int cycles, input string what);
   int waited = 0;
-  while (order_open_uqid.size() != 0 && waited < cycles) begin
+  while ((order_open_uqid.size() != 0 || host.inject_req.size() != 0) && waited < cycles) begin
     @(posedge clk);
     waited++;
   end
@@ -357,8 +352,13 @@ task automatic test_order_snoop_one_credit();
   tb_info($sformatf("stop returning credit; SnpCur to bank-1 line %h", first_bank1));
   order_set_credit_mode(ORDER_CREDIT_NONE);
   order_send_snoop(SNP_CUR, 200, first_bank1);
-  order_wait_open_empty(200, "the first bank-1 snoop");
+  waited = 0;
+  while (order_answer_cycle[200] < 0 && waited < 200) begin
+    @(posedge clk);
+    waited++;
+  end
   if (order_answer_cycle[200] < 0) tb_error("the first bank-1 snoop was not answered");
+  repeat (10) @(posedge clk);
 
   tb_info($sformatf("SnpCur to %0d bank-0 lines, then to bank-1 line %h", Waiting, last_bank1));
   answered_before = order_responses;
@@ -636,7 +636,6 @@ task automatic test_order_vlog_grant_snooped();
                     answer == "drop" ? "GO_WritePull_Drop" : "GO_WritePull"));
   order_grant_cycle.delete();
   order_grant_cqid.delete();
-  order_grant_opcode.delete();
   void'(chx_model_set("snoop_first", SNP_CUR));
   void'(chx_model_set("snoop_overtake", 1));
   void'(chx_model_set("go_after_snoop", 1));
