@@ -74,6 +74,7 @@ typedef struct line {
   int forwarded_since_grant;
 
   struct txn *active;
+  struct txn *reads_after_writeback;
   struct txn *queue_head;
   struct txn *queue_tail;
 
@@ -130,6 +131,7 @@ typedef struct message {
   int host_tag;
   uint64_t wait_go;
   int wire_opcode;
+  int after_go;
   int orphan;
   uint8_t data[LINE_BYTES];
 } message_t;
@@ -264,7 +266,7 @@ void initial_line_value(uint64_t addr, uint8_t *data);
    release_data (grants or data of the line wait), force_go (next grant is
    go_opcode/go_state), inject_snoop (snoop_first, optional snoop_second and
    up to eight snoop_more, snoop_gap, snoop_wire, snoop_conflict,
-   snoop_overtake, go_after_snoop, snoop_before_go), peer_read and
+   snoop_overtake, go_after_snoop, snoop_before_go, snoop_after_go), peer_read and
    peer_write (for peer, at the head of the line's queue with peer_ahead),
    data_after_go
    (data held until data_delay cycles after the line's next grant), orphan_go

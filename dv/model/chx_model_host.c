@@ -115,7 +115,8 @@ static struct {
   int snoop_more_count;
   int peer;
   int peer_ahead;
-} script = {0, 0, MSNP_INV, -1, -1, 0, 0, 0, 0, 1, -1, 0, 0, -1, -1, -1, -1, {0}, 0, 0, 0};
+  int snoop_after_go;
+} script = {0, 0, MSNP_INV, -1, -1, 0, 0, 0, 0, 1, -1, 0, 0, -1, -1, -1, -1, {0}, 0, 0, 0, -1};
 
 /* Line work list */
 static void work_add(line_t *line) {
@@ -470,8 +471,31 @@ static void start_dut_request(uint64_t now, line_t *line, txn_t *txn) {
 }
 
 /* Peer and host side transactions */
+/* An eviction of the line answered with a pull whose data has not arrived */
+static int writeback_owed(line_t *line) {
+  int i;
+
+  for (i = 0; i < MAX_TRACKER_TAGS; i++)
+    if (trackers[i].active && trackers[i].line == line &&
+        is_eviction(trackers[i].opcode) && trackers[i].pull_sent &&
+        trackers[i].wants_data)
+      return 1;
+  return 0;
+}
+
 static void finish_host_txn(uint64_t now, line_t *line, txn_t *txn) {
   int p;
+
+  /* A snoop that follows an eviction's answer finds the line invalid and
+     takes no data. Memory is current only once the write-back has arrived,
+     so a transaction that reads memory waits for it. */
+  if (txn->kind != TXN_FINAL && txn->kind != TXN_PEER_DROP && writeback_owed(line)) {
+    model_trace(now, line, "host transaction kind %d waits for the write-back",
+                txn->kind);
+    txn->next = line->reads_after_writeback;
+    line->reads_after_writeback = txn;
+    return;
+  }
 
   model_trace(now, line, "host transaction kind %d done, device %s", txn->kind,
               line->dut_dir == DIR_I ? "I" : line->dut_dir == DIR_S ? "S" : "E/M");
@@ -1030,6 +1054,12 @@ void host_d2h_data(uint64_t now, int tag, int is_snoop, int bogus, uint64_t mask
     }
     entry->active = 0;
     if (txn != NULL) txn_done(line, txn);
+    while (line->reads_after_writeback != NULL && !writeback_owed(line)) {
+      txn_t *waiting = line->reads_after_writeback;
+      line->reads_after_writeback = waiting->next;
+      waiting->next = NULL;
+      finish_host_txn(now, line, waiting);
+    }
   }
 }
 
@@ -1106,8 +1136,18 @@ void host_pop(uint64_t now, int channel) {
         message.line->go_after_snoop = 0;
       }
       break;
-    case CH_RSP:
+    case CH_RSP: {
+      queue_t *snoop_queue = &queues[CH_SNOOP];
+      int i;
+
+      /* Snoops held for this grant go a set number of cycles after it */
       message.line->go_sent++;
+      for (i = 0; i < snoop_queue->used; i++)
+        if (snoop_queue->items[i].line == message.line &&
+            snoop_queue->items[i].after_go > 0) {
+          snoop_queue->items[i].ready = now + (uint64_t)snoop_queue->items[i].after_go - 1;
+          snoop_queue->items[i].after_go = 0;
+        }
       entry = &trackers[message.tag];
       if (message.line->go_release != 0) {
         message.line->hold_go = 0;
@@ -1143,6 +1183,7 @@ void host_pop(uint64_t now, int channel) {
         entry->active = 0;
       }
       break;
+    }
     default:
       message.line->data_sent++;
       if (message.line->data_release != 0) {
@@ -1231,6 +1272,13 @@ void host_reset(uint64_t now) {
     }
     if (line->active != NULL) free(line->active);
     line->active = NULL;
+    txn = line->reads_after_writeback;
+    while (txn != NULL) {
+      txn_t *next = txn->next;
+      free(txn);
+      txn = next;
+    }
+    line->reads_after_writeback = NULL;
     line->queue_head = line->queue_tail = NULL;
     line->dut_dir = DIR_I;
     line->forwarded_since_grant = 0;
@@ -1468,6 +1516,13 @@ static void inject_snoops(uint64_t now, line_t *line) {
        the grant also passes the grants the host has not sent, and those then
        wait until it is complete, so both ordering rules hold. */
     if (script.snoop_overtake || script.snoop_before_go) message->wait_go = line->go_sent;
+
+    /* A snoop after the line's next grant waits until that grant is sent */
+    if (script.snoop_after_go >= 0) {
+      message->wait_go = line->go_sent + 1;
+      message->ready = FAR_FUTURE;
+      message->after_go = script.snoop_after_go + 1;
+    }
   }
   if (script.snoop_overtake) line->go_after_snoop = script.go_after_snoop;
   if (count == 2) stat_add("snoop_pairs", 1);
@@ -1480,6 +1535,7 @@ static void inject_snoops(uint64_t now, line_t *line) {
   script.snoop_overtake = 0;
   script.go_after_snoop = 0;
   script.snoop_before_go = 0;
+  script.snoop_after_go = -1;
 }
 
 /* Peer transaction started by a test, optionally ahead of a held request */
@@ -1541,6 +1597,7 @@ int host_command(uint64_t now, const char *name, int value) {
       {"snoop_gap", &script.snoop_gap},
       {"peer", &script.peer},
       {"peer_ahead", &script.peer_ahead},
+      {"snoop_after_go", &script.snoop_after_go},
   };
   size_t i;
 
@@ -1626,6 +1683,7 @@ long long host_query(const char *name, long long which) {
   if (strcmp(name, "line_writebacks") == 0) return line->writebacks;
   if (strcmp(name, "line_last_bogus") == 0) return line->last_bogus;
   if (strcmp(name, "line_go_sent") == 0) return (long long)line->go_sent;
+  if (strcmp(name, "line_go_enqueued") == 0) return (long long)line->go_enqueued;
   if (strcmp(name, "line_data_sent") == 0) return line->data_sent;
   if (strcmp(name, "line_view") == 0) return line->dev_state;
   if (strcmp(name, "line_busy") == 0)
