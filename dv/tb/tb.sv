@@ -258,5 +258,6 @@ module tb;
   `include "chx_tb_tests_progress.svh"
   `include "chx_tb_tests_share.svh"
   `include "chx_tb_tests_wait.svh"
+  `include "chx_tb_tests_evict.svh"
 
 endmodule

@@ -447,6 +447,7 @@ initial begin
 `include "chx_tb_tests_progress.svh"
 `include "chx_tb_tests_share.svh"
 `include "chx_tb_tests_wait.svh"
+`include "chx_tb_tests_evict.svh"
 `include "chx_tb_tests_proto.svh"
 `include "chx_tb_tests_race.svh"
     default: begin
