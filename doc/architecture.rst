@@ -505,9 +505,12 @@ under ``CLEAN_E_DATA``. Under ``CLEAN_SILENT`` a clean victim is dropped.
 
 Snoops are resolved by the table in :doc:`interface`. A snoop that needs
 data from the array reads it in s4 and pushes it into the snoop data queue
-in s5. A snoop that finds the line in the victim buffer tells the eviction
-engine (``bank_evb_snoop_valid_o``), which sends the data and updates the
-victim's flags. A snoop that meets a grant whose data has not arrived is
+in s5. A snoop that finds the line in the victim buffer before the host has
+answered the eviction tells the eviction engine (``bank_evb_snoop_valid_o``),
+which sends the data and updates the victim's flags. Once the tracker has
+applied the answer (any answer is applied as a write-pull), which sets the
+entry's ``granted`` bit in the cycle after the answer is accepted, a snoop is
+answered RspIHitI and leaves the victim and its write-back alone. A snoop that meets a grant whose data has not arrived is
 answered at once, marked deferred in its result to the snoop engine, and
 recorded on the tracker entry (``snoop_valid`` with the data need and the
 state after the snoop). The tracker later sends it back as a ``TOP_SNOOP``
@@ -937,8 +940,11 @@ Eviction engine
 
 The victim buffer holds a line, its dirty bit and a stale flag. Every snoop
 that invalidates the victim or takes its dirty ownership (RspIHitSE,
-RspIFwdM, RspSFwdM) sets the stale flag; RspVFwdV does not. On
-GO_WritePull the data is sent, with the bogus bit set when stale. On
+RspIFwdM, RspSFwdM) sets the stale flag, and RspVFwdV does not. On
+GO_WritePull the data is sent, with the bogus bit set when stale. A snoop
+marks the flag in its resolve cycle, at least a cycle before the answer
+reaches the engine, so the bogus bit holds every mark of a snoop resolved
+before the answer was applied. On
 GO_WritePull_Drop the data is dropped when discard is enabled and the data
 is clean or stale, and sent otherwise. A discard of dirty data that no snoop
 took is reported as a violation. The engine offers each bank a free entry of

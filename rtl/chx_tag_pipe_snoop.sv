@@ -130,8 +130,10 @@ module chx_tag_pipe_snoop
 
     if (match_i.hit && (match_i.kind == TRK_EVICT)) begin
       // Victim in the buffer: the eviction engine keeps the flags
-      victim_snoop_o = match_i.vb_valid;
-      if (match_i.vb_valid && !victim_stale_i) begin
+      // Once the host's answer is applied the line has left, so the snoop gets RspIHitI and
+      // leaves the victim alone. The write-back keeps the bogus bit of the snoops before it.
+      victim_snoop_o = match_i.vb_valid && !match_i.granted;
+      if (victim_snoop_o && !victim_stale_i) begin
         response_o = answer(opcode_i, victim_dirty_i ? WAY_M : WAY_E).response;
         data_src_o = victim_dirty_i ? SNP_DATA_VB : SNP_DATA_NONE;
       end
