@@ -33,8 +33,15 @@ module chx_evict_engine_chk
     input logic          [SNP_ENTRIES-1:0] snoop_record,
     input logic          [ VB_ENTRIES-1:0] entry_retire,
     input logic          [ VB_ENTRIES-1:0] alloc_onehot,
-    input logic          [ VB_ENTRIES-1:0] snoop_onehot
+    input logic          [ VB_ENTRIES-1:0] snoop_onehot,
+    input logic                            wb_sent_valid,
+    input vb_idx_t                         wb_sent_idx
 );
+
+  logic [VB_ENTRIES-1:0] answered_q;
+  logic [VB_ENTRIES-1:0] marked_q;
+  logic [VB_ENTRIES-1:0] marked_d;
+  logic [VB_ENTRIES-1:0] pull_onehot;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -115,6 +122,46 @@ module chx_evict_engine_chk
   cover property (trk_evb_pull_valid_i && !entry_data_here_q[trk_evb_pull_idx]);
   c_pull_drop :
   cover property (trk_evb_pull_valid_i && trk_evb_pull_drop);
+
+  // Track answered victims and the snoops that invalidated or took them
+  assign pull_onehot = trk_evb_pull_valid_i ? (VB_ENTRIES'(1) << trk_evb_pull_idx) : '0;
+
+  always_comb begin
+    marked_d = marked_q;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (bank_evb_snoop_valid_i[bank] && ((bank_evb_snoop_i[bank].opcode == SNP_INV) ||
+          ((bank_evb_snoop_i[bank].opcode == SNP_DATA) &&
+           entry_dirty_q[bank_evb_snoop_i[bank].idx]))) begin
+        marked_d[bank_evb_snoop_i[bank].idx] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answered_q <= '0;
+      marked_q   <= '0;
+    end else begin
+      answered_q <= (answered_q | pull_onehot) & ~entry_retire;
+      marked_q   <= marked_d & ~entry_retire;
+    end
+  end
+
+  // No snoop reaches a victim once its answer has, so the write-back carries exactly the marks
+  // of the snoops resolved before the answer was applied
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_answered
+    a_snoop_before_answer :
+    assert property (bank_evb_snoop_valid_i[bank] |->
+        !answered_q[bank_evb_snoop_i[bank].idx] && !pull_onehot[bank_evb_snoop_i[bank].idx]);
+    c_snoop_before_answer :
+    cover property (bank_evb_snoop_valid_i[bank] ##1
+        trk_evb_pull_valid_i && (trk_evb_pull_idx == $past(bank_evb_snoop_i[bank].idx)));
+  end
+
+  a_write_back_bogus :
+  assert property (wb_sent_valid |-> evb_hif_data_o.msg.bogus == marked_q[wb_sent_idx]);
+  c_write_back_bogus :
+  cover property (wb_sent_valid && marked_q[wb_sent_idx] && entry_dirty_q[wb_sent_idx]);
 
   // A snoop engine entry waits for at most one victim read
   a_snoop_record_once :
@@ -199,5 +246,7 @@ bind chx_evict_engine chx_evict_engine_chk u_chx_evict_engine_chk (
     .snoop_record          (snoop_record),
     .entry_retire          (entry_retire),
     .alloc_onehot          (alloc_held_q),
-    .snoop_onehot          (snoop_onehot)
+    .snoop_onehot          (snoop_onehot),
+    .wb_sent_valid         (wb_sent_valid),
+    .wb_sent_idx           (wb_sent_idx)
 );

@@ -47,6 +47,7 @@ module chx_tag_pipe_chk
     input vb_alloc_t                      bank_evb_alloc_o,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                           bank_evb_data_valid_o,
+    input logic                           bank_evb_snoop_valid_o,
     input logic                           bank_axi_wdb_req_o,
     input logic                           axi_bank_wdb_gnt_i,
     input logic                           bank_axi_rdb_valid_o,
@@ -347,6 +348,18 @@ module chx_tag_pipe_chk
   cover property (bypass_snoop && resolve_snoop && (registered_result.snoop_state == GO_I) &&
                   registered_result.snoop_data);
 
+  // A snoop that meets an answered eviction finds the line gone
+  a_snoop_answered_evict :
+  assert property (valid_q3 && resolve_snoop && resolve_match.hit &&
+                   (resolve_match.kind == TRK_EVICT) && resolve_match.granted |->
+                   !bank_evb_snoop_valid_o ##1
+                   bank_snp_result_valid_o && (bank_snp_result_o.opcode == RSP_I_HIT_I) &&
+                   (bank_snp_result_o.data_src == SNP_DATA_NONE) && !bank_trk_result_o.snoop_valid);
+  c_snoop_answered_evict :
+  cover property (valid_q3 && resolve_snoop && resolve_match.hit &&
+                  (resolve_match.kind == TRK_EVICT) && resolve_match.granted &&
+                  resolve_match.vb_valid);
+
   a_bypass_join_write :
   assert property (bypass_join && registered_result.join_op.is_write |->
                    resolve_match.writes_waiting);
@@ -540,6 +553,7 @@ bind chx_tag_pipe chx_tag_pipe_chk u_chx_tag_pipe_chk (
     .bank_evb_alloc_valid_o      (bank_evb_alloc_valid_o),
     .bank_evb_alloc_o            (bank_evb_alloc_o),
     .bank_evb_data_valid_o       (bank_evb_data_valid_o),
+    .bank_evb_snoop_valid_o      (bank_evb_snoop_valid_o),
     .bank_axi_wdb_req_o          (bank_axi_wdb_req_o),
     .axi_bank_wdb_gnt_i          (axi_bank_wdb_gnt_i),
     .bank_axi_rdb_valid_o        (bank_axi_rdb_valid_o),
