@@ -33,6 +33,7 @@ module chx_evict_engine_tb;
     bit         discarded;
     bit         write_back;
     bit         stale_at_pull;
+    longint     snoop_cycle;
     bit         sent;
     longint     done_from;
     bit         done_seen;
@@ -137,8 +138,7 @@ module chx_evict_engine_tb;
   int unsigned snoop_data;
   int unsigned snoops;
   int unsigned pulls_before_data;
-  int unsigned snoops_at_done;
-  int unsigned snoops_after_done;
+  int unsigned snoops_before_pull;
   int unsigned resets;
 
   initial begin
@@ -241,6 +241,7 @@ module chx_evict_engine_tb;
         entry.discarded = 1'b0;
         entry.write_back = 1'b0;
         entry.stale_at_pull = 1'b0;
+        entry.snoop_cycle = -1;
         entry.sent = 1'b0;
         entry.done_from = 0;
         entry.done_seen = 1'b0;
@@ -263,13 +264,14 @@ module chx_evict_engine_tb;
         bank_evb_data[bank].idx = victims[victim].idx;
       end
 
-      // Snoop a live victim of this bank, up to the cycle after its done report
+      // Snoop a live victim of this bank whose answer has not yet arrived
+      // The bank stops snooping a victim once the tracker has applied its answer, a cycle before
+      // the answer reaches the engine, so the two never meet in one cycle.
       if (chance(percent_snoop)) begin
         int candidates[$];
         for (int slot = bank * VB_BANK_ENTRIES; slot < (bank + 1) * VB_BANK_ENTRIES; slot++) begin
           int victim = slot_victim[slot];
-          if (victim >= 0 && victims[victim].alloc_cycle < cycle &&
-              (!victims[victim].done_seen || victims[victim].done_cycle == cycle - 1)) begin
+          if (victim >= 0 && victims[victim].alloc_cycle < cycle && !victims[victim].pulled) begin
             candidates.push_back(victim);
           end
         end
@@ -294,7 +296,8 @@ module chx_evict_engine_tb;
       int candidates[$];
       for (int slot = 0; slot < VB_ENTRIES; slot++) begin
         int victim = slot_victim[slot];
-        if (victim >= 0 && !victims[victim].pulled && victims[victim].pull_due <= cycle) begin
+        if (victim >= 0 && !victims[victim].pulled && victims[victim].pull_due <= cycle &&
+            !(snoop_driven[0] == victim || snoop_driven[BANKS-1] == victim)) begin
           candidates.push_back(victim);
         end
       end
@@ -370,9 +373,7 @@ module chx_evict_engine_tb;
           };
         end
         if (make_stale) stale_now[victims[victim].idx] = 1'b1;
-        if (victims[victim].done_seen) snoops_after_done++;
-        else if (evb_trk_done_valid && evb_trk_done_idx == victims[victim].trk_idx)
-          snoops_at_done++;
+        victims[victim].snoop_cycle = cycle;
         snoops++;
       end
     end
@@ -388,6 +389,7 @@ module chx_evict_engine_tb;
       victims[victim].drop = trk_evb_pull.drop;
       victims[victim].stale_at_pull = victims[victim].stale;
       if (!victims[victim].data_here) pulls_before_data++;
+      if (victims[victim].snoop_cycle == cycle - 1) snoops_before_pull++;
       if (trk_evb_pull.drop && cfg.discard_enable && discard_ok) begin
         victims[victim].discarded = 1'b1;
         victims[victim].done_from = cycle + 1;
@@ -434,13 +436,9 @@ module chx_evict_engine_tb;
         if (found >= 0) begin
           check(victims[found].data_here && message.data == victims[found].data, $sformatf(
                 "write-back %0h data differs from its victim", message.tag));
-          if (victims[found].stale_at_pull) begin
-            check(message.bogus, $sformatf("write-back %0h of a stale victim not bogus", message.tag
-                  ));
-          end
-          if (!victims[found].stale) begin
-            check(!message.bogus, $sformatf("write-back %0h bogus, victim not stale", message.tag));
-          end
+          check(message.bogus == victims[found].stale_at_pull, $sformatf(
+                "write-back %0h bogus %0d, victim stale %0d when answered", message.tag,
+                message.bogus, victims[found].stale_at_pull));
           if (message.bogus) bogus_write_backs++;
           victims[found].sent = 1'b1;
           victims[found].done_from = cycle + 1;
@@ -667,12 +665,13 @@ module chx_evict_engine_tb;
 
     $display("%0d victims, %0d write-backs (%0d bogus), %0d discards, %0d dirty discards",
              allocations, write_backs, bogus_write_backs, discards, dirty_discards);
-    $display("%0d snoops, %0d with data, %0d at done, %0d after done, %0d pulls before data",
-             snoops, snoop_data, snoops_at_done, snoops_after_done, pulls_before_data);
+    $display("%0d snoops, %0d with data, %0d in the cycle before the answer", snoops, snoop_data,
+             snoops_before_pull);
+    $display("%0d pulls before data", pulls_before_data);
     $display("%0d resets", resets);
     check(write_backs > 0 && bogus_write_backs > 0 && discards > 0 && dirty_discards > 0,
           "an eviction answer never ran");
-    check(snoop_data > 0 && pulls_before_data > 0 && snoops_at_done > 0 && snoops_after_done > 0,
+    check(snoop_data > 0 && pulls_before_data > 0 && snoops_before_pull > 0,
           "a corner case never ran");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
