@@ -153,6 +153,7 @@ module chx_tag_pipe_tb;
   int unsigned count_snoop_data;
   int unsigned count_deferred;
   int unsigned count_victim_snoops;
+  int unsigned count_answered_snoops;
   int unsigned count_evictions;
   int unsigned count_waits;
   int unsigned count_joins;
@@ -951,7 +952,9 @@ module chx_tag_pipe_tb;
     count_snoops++;
 
     if (match.hit && match.kind == TRK_EVICT) begin
-      if (match.vb_valid) begin
+      // An answered eviction has left the line: RspIHitI, and the victim is not touched
+      if (match.vb_valid && match.granted) count_answered_snoops++;
+      if (match.vb_valid && !match.granted) begin
         int slot;
         slot = int'(match.vb_idx) - VbFirst;
         victim_snoop_valid = 1;
@@ -1495,11 +1498,16 @@ module chx_tag_pipe_tb;
             if (entry[index].vb_valid) begin
               int slot;
               slot = int'(entry[index].vb_idx) - VbFirst;
-              if (vb[slot].data_arrived) begin
+              // Apply the answer, then let the write-back leave some cycles later
+              if (!entry[index].granted) begin
+                entry[index].granted = 1;
+                entry[index].evict_due = cycle + $urandom_range(16, 0);
+              end else if (vb[slot].data_arrived) begin
                 vb[slot] = '{default: '0};
                 entry[index].completion_done = 1;
                 entry[index].kind = TRK_REPLAY;
                 entry[index].vb_valid = 0;
+                entry[index].granted = 0;
               end
             end else begin
               entry[index].completion_done = 1;
@@ -2302,7 +2310,8 @@ module chx_tag_pipe_tb;
       fail("expected outputs left over");
     end
     if (test_name == "random" && (count_read_hits == 0 || count_write_hits == 0 || count_fills == 0 ||
-                                  count_snoops == 0 || count_joins == 0)) begin
+                                  count_snoops == 0 || count_joins == 0 ||
+                                  count_answered_snoops == 0)) begin
       fail("main paths not exercised");
     end
     $display("summary: reads %0d hit %0d miss, writes %0d hit %0d miss (%0d merges), upgrades %0d",
@@ -2316,6 +2325,7 @@ module chx_tag_pipe_tb;
         "summary: snoops %0d, with data %0d, deferred %0d, on victims %0d, upgrades lost %0d, resets %0d",
         count_snoops, count_snoop_data, count_deferred, count_victim_snoops, count_upgrade_lost,
         count_resets);
+    $display("summary: snoops on answered evictions %0d", count_answered_snoops);
     $display("summary: longest snoop wait %0d cycles, up to %0d snoop data lines held",
              max_snoop_wait, max_data_held);
     $display("summary: allocations refused for the turn %0d", count_refusals);
