@@ -93,6 +93,7 @@ module chx_tracker_tb;
     bit              evb_drop;
     bit              pull_error;
     bit              pull_wait;
+    int              answered;
     int              write_count;
     item_t           items              [$];
   endclass
@@ -219,6 +220,7 @@ module chx_tracker_tb;
   int unsigned strays;
   int unsigned vio_seen;
   int unsigned cam_hits;
+  int unsigned answered_evict_hits;
   int unsigned masked_frees;
   int unsigned resets;
 
@@ -942,6 +944,7 @@ module chx_tracker_tb;
           entry.granted   = 1'b1;
           entry.pull_wait = 1'b1;
           entry.evb_drop  = allowed && drop;
+          entry.answered  = cycle;
         end else begin
           entry.kind = TRK_REPLAY;
           entry.granted = 1'b0;
@@ -1415,6 +1418,12 @@ module chx_tracker_tb;
         check(found.kind == entry.kind, $sformatf(
               "entry %0d kind %0d, model %0d", found.idx, found.kind, entry.kind));
         check(found.granted == entry.granted, $sformatf("entry %0d granted differs", found.idx));
+        // A snoop resolves no earlier than the cycle after its eviction's answer is applied, and
+        // must find the answer there
+        if ((entry.kind == TRK_EVICT) && entry.vb_valid && entry.granted &&
+            (entry.answered == cycle - 1)) begin
+          answered_evict_hits++;
+        end
         check(found.data_here == settled, $sformatf("entry %0d data_here differs", found.idx));
         check(found.writes_waiting == (entry.write_count != 0), $sformatf(
               "entry %0d writes_waiting differs (model %0d)", found.idx, entry.write_count));
@@ -1702,6 +1711,7 @@ module chx_tracker_tb;
     $display("%0d snoops (%0d kept), %0d error grants, %0d strays, %0d violations, %0d CAM hits",
              snoop_ops, snoops_kept, errors_granted, strays, vio_seen, cam_hits);
     $display("%0d lookups masked a freed entry, %0d resets", masked_frees, resets);
+    $display("%0d lookups met an eviction in the cycle after its answer", answered_evict_hits);
     $display("%0d deferred snoop links (%0d folded into a fill, %0d complete at once), longest list %0d",
              snoop_links, snoops_folded, snoops_complete, longest_snoop_list);
     $display("%0d snoops without data behind one with data, %0d pops with an append, %0d on errors",
