@@ -376,6 +376,11 @@ task automatic test_evict_snoop_after_answer();
       tb_error($sformatf("victim %h: write-back left in cycle %0d, before its credit came back",
                          victim_line, evict_writeback_cycle));
     if (!good) failures++;
+
+    // Read the log each case, since a dirty discard is logged and 20 cases overfill it, and
+    // clear the sticky status bit that the next check compares with the count
+    check_violation_log();
+    apb.write(REG_IRQ_STATUS, APB_DATA_W'(1) << IRQ_VIOLATION);
   end
   tb_info($sformatf("%0d of %0d answers crossed by a snoop handled as specified",
                     step - failures, step));
