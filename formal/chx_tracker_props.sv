@@ -93,6 +93,7 @@ module chx_tracker_props
       .trk_snp_fill_idx_o          (),
       .ctl_trk_drain_active_i      (ctl_trk_drain_active_i),
       .ctl_trk_drain_range_i       (ctl_trk_drain_range_i),
+      .ctl_trk_snapshot_i          (1'b0),
       .trk_ctl_range_busy_o        (),
       .trk_ctl_evict_busy_o        (),
       .trk_ctl_vio_o               (vio_unused),

@@ -21,6 +21,7 @@ module chx_ctrl_drain
     input  logic                    trk_ctl_range_busy_i,
     input  logic                    trk_ctl_evict_busy_i,
     input  logic                    evb_ctl_busy_i,
+    output logic                    ctl_evict_snapshot_o,
     output logic        [BANKS-1:0] ctl_bank_walk_valid_o,
     output walk_op_t    [BANKS-1:0] ctl_bank_walk_o,
     input  logic        [BANKS-1:0] bank_ctl_walk_ready_i,
@@ -48,16 +49,13 @@ module chx_ctrl_drain
   line_range_t [1:0] range_q;
   logic start;
   logic settled;
-  logic quiet;
-  logic evictions_done;
   logic walk_start;
   logic [BANKS-1:0] walk_active;
 
   assign start = (state_q == DRAIN_IDLE) && (mode_start_i || flush_start_i);
   assign settled = (settle_q == '0);
-  assign quiet = axi_ctl_idle_i && !trk_ctl_range_busy_i;
-  assign evictions_done = !trk_ctl_evict_busy_i && !evb_ctl_busy_i;
-  assign walk_start = (state_q == DRAIN_WAIT_QUIET) && settled && quiet;
+  assign walk_start = (state_q == DRAIN_WAIT_QUIET) && settled && axi_ctl_idle_i &&
+      !trk_ctl_range_busy_i;
 
   // Step through the drain
   always_comb begin
@@ -79,7 +77,7 @@ module chx_ctrl_drain
         if (settled) state_d = DRAIN_WAIT_EVICT;
       end
       DRAIN_WAIT_EVICT: begin
-        if (evictions_done) state_d = flush_q ? DRAIN_DONE : DRAIN_SWITCH;
+        if (!trk_ctl_evict_busy_i && !evb_ctl_busy_i) state_d = flush_q ? DRAIN_DONE : DRAIN_SWITCH;
       end
       DRAIN_SWITCH: begin
         state_d = DRAIN_DONE;
@@ -94,7 +92,8 @@ module chx_ctrl_drain
   end
 
   // The busy and idle inputs are registered in their units, so they are sampled only after a
-  // few cycles in which the new ranges and the last walk answers can reach them.
+  // few cycles in which the new ranges and the last walk answers can reach them. The eviction
+  // busy inputs cover only the evictions of the snapshot below.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= DRAIN_IDLE;
@@ -133,6 +132,11 @@ module chx_ctrl_drain
   assign switch_o = (state_q == DRAIN_SWITCH);
   assign mode_done_o = (state_q == DRAIN_DONE) && !flush_q;
   assign flush_done_o = (state_q == DRAIN_DONE) && flush_q;
+
+  // Snapshot the live evictions in every settle cycle but the last. The walk's last eviction is
+  // in both units a cycle after its answer, two cycles before the settle starts, and the
+  // registered busy follows the snapshot in the last settle cycle.
+  assign ctl_evict_snapshot_o = (state_q == DRAIN_SETTLE_EVICT) && !settled;
 
   // Walk both banks at once
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_walk

@@ -62,6 +62,7 @@ module chx_dcoh
   logic                           trk_ctl_range_busy;
   logic                           trk_ctl_evict_busy;
   logic                           evb_ctl_busy;
+  logic                           ctl_evict_snapshot;
   logic                           snp_ctl_latency_valid;
   logic          [           7:0] snp_ctl_latency;
 
@@ -374,6 +375,7 @@ module chx_dcoh
       .trk_snp_fill_idx_o          (trk_snp_fill_idx),
       .ctl_trk_drain_active_i      (ctl_drain_active),
       .ctl_trk_drain_range_i       (ctl_drain_range),
+      .ctl_trk_snapshot_i          (ctl_evict_snapshot),
       .trk_ctl_range_busy_o        (trk_ctl_range_busy),
       .trk_ctl_evict_busy_o        (trk_ctl_evict_busy),
       .trk_ctl_vio_o               (trk_ctl_vio),
@@ -438,6 +440,7 @@ module chx_dcoh
       .evb_hif_data_o        (evb_hif_data),
       .hif_evb_data_ready_i  (hif_evb_data_ready),
       .evb_ctl_busy_o        (evb_ctl_busy),
+      .ctl_evb_snapshot_i    (ctl_evict_snapshot),
       .evb_ctl_vio_o         (evb_ctl_vio),
       .evb_ctl_stat_o        (evb_ctl_stat)
   );
@@ -515,6 +518,7 @@ module chx_dcoh
       .trk_ctl_range_busy_i      (trk_ctl_range_busy),
       .trk_ctl_evict_busy_i      (trk_ctl_evict_busy),
       .evb_ctl_busy_i            (evb_ctl_busy),
+      .ctl_evict_snapshot_o      (ctl_evict_snapshot),
       .ctl_bank_walk_valid_o     (ctl_bank_walk_valid),
       .ctl_bank_walk_o           (ctl_bank_walk),
       .bank_ctl_walk_ready_i     (bank_ctl_walk_ready),

@@ -26,6 +26,7 @@ module chx_evict_engine
     output logic                           evb_hif_data_valid_o,
     output evb_d2h_data_t                  evb_hif_data_o,
     input  logic                           hif_evb_data_ready_i,
+    input  logic                           ctl_evb_snapshot_i,
     output logic                           evb_ctl_busy_o,
     output violation_t                     evb_ctl_vio_o,
     output stat_events_t                   evb_ctl_stat_o
@@ -48,6 +49,7 @@ module chx_evict_engine
   logic         [ VB_ENTRIES-1:0] entry_live;
   logic         [ VB_ENTRIES-1:0] token_onehot;
   logic         [ VB_ENTRIES-1:0] alloc_held_q;
+  logic         [ VB_ENTRIES-1:0] evict_snap_q;
 
   // Snoops waiting for victim data, one slot a snoop engine entry
   logic         [SNP_ENTRIES-1:0] snoop_pending_q;
@@ -230,8 +232,14 @@ module chx_evict_engine
       if (!rst_ni) begin
         alloc_held_q[entry]  <= 1'b0;
         entry_dirty_q[entry] <= 1'b0;
+        evict_snap_q[entry]  <= 1'b0;
       end else begin
         alloc_held_q[entry] <= token_onehot[entry] && bank_evb_alloc_valid_i[entry/VB_BANK_ENTRIES];
+
+        // Keep the entries live at the drain snapshot until they free
+        evict_snap_q[entry] <= (ctl_evb_snapshot_i ? entry_live[entry] : evict_snap_q[entry]) &&
+            !entry_retire[entry];
+
         if (token_onehot[entry]) begin
           entry_dirty_q[entry] <= bank_evb_alloc_i[entry/VB_BANK_ENTRIES].dirty;
         end
@@ -252,7 +260,7 @@ module chx_evict_engine
 
   assign evb_bank_dirty_o = entry_dirty_q;
   assign evb_bank_stale_o = entry_stale_q;
-  assign evb_ctl_busy_o   = |entry_live;
+  assign evb_ctl_busy_o   = |evict_snap_q;
 
   // Snoop reads wait for their victim line
   for (genvar snoop = 0; snoop < SNP_ENTRIES; snoop++) begin : g_snoop

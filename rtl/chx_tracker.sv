@@ -56,6 +56,7 @@ module chx_tracker
     output trk_idx_t     [BANKS-1:0] trk_snp_fill_idx_o,
     input  logic                     ctl_trk_drain_active_i,
     input  line_range_t  [      1:0] ctl_trk_drain_range_i,
+    input  logic                     ctl_trk_snapshot_i,
     output logic                     trk_ctl_range_busy_o,
     output logic                     trk_ctl_evict_busy_o,
     output violation_t               trk_ctl_vio_o,
@@ -764,6 +765,9 @@ module chx_tracker
                               bank_trk_result_i[0].wait_line
       }),
       .ctl_trk_drain_range_i(ctl_trk_drain_range_i),
+      .snapshot_i(ctl_trk_snapshot_i),
+      .evict_end_i((ENTRIES'(host_evict_complete) << rsp_idx) |
+                   (ENTRIES'(evb_trk_done_valid_i) << evb_trk_done_idx_i)),
       .trk_ctl_range_busy_o(trk_ctl_range_busy_o),
       .trk_ctl_evict_busy_o(trk_ctl_evict_busy_o)
   );

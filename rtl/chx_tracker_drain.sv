@@ -17,9 +17,11 @@ module chx_tracker_drain
     input logic       [BANKS-1:0] settle_valid_i,
     input line_addr_t [BANKS-1:0] settle_line_i,
 
-    input  line_range_t [1:0] ctl_trk_drain_range_i,
-    output logic              trk_ctl_range_busy_o,
-    output logic              trk_ctl_evict_busy_o
+    input  line_range_t [        1:0] ctl_trk_drain_range_i,
+    input  logic                      snapshot_i,
+    input  logic        [ENTRIES-1:0] evict_end_i,
+    output logic                      trk_ctl_range_busy_o,
+    output logic                      trk_ctl_evict_busy_o
 );
 
   localparam int unsigned Lanes = (ENTRIES < 8) ? ENTRIES : 8;
@@ -35,8 +37,6 @@ module chx_tracker_drain
   logic [BANKS-1:0] settle_hit;
   logic sweep_end;
   logic [1:0] sweeps_q;
-  logic evict_busy_q;
-  logic [ENTRIES-1:0] evict_live;
 
   function automatic logic in_either(input line_addr_t line, input line_range_t [1:0] ranges);
     return in_range(line, ranges[0]) || in_range(line, ranges[1]);
@@ -86,20 +86,23 @@ module chx_tracker_drain
   assign trk_ctl_range_busy_o = ctl_trk_drain_active_i && ((sweeps_q != 2'd2) || busy_q || found_q);
 
   // Evictions still waiting for the host
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      evict_live[entry] = entry_valid_i[entry] && (entry_kind_i[entry] == TRK_EVICT);
-    end
+  logic [ENTRIES-1:0] evict_live;
+  logic [ENTRIES-1:0] evict_snap_q;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_evict_live
+    assign evict_live[entry] = entry_valid_i[entry] && (entry_kind_i[entry] == TRK_EVICT);
   end
 
+  // Keep the evictions live at the snapshot until each one's own answer or data done. An entry
+  // that readers joined replays after that and can stay valid, so its freeing is not awaited.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evict_busy_q <= 1'b0;
+      evict_snap_q <= '0;
+      trk_ctl_evict_busy_o <= 1'b0;
     end else begin
-      evict_busy_q <= |evict_live;
+      evict_snap_q <= (snapshot_i ? evict_live : evict_snap_q) & ~evict_end_i;
+      trk_ctl_evict_busy_o <= |evict_snap_q;
     end
   end
-
-  assign trk_ctl_evict_busy_o = evict_busy_q;
 
 endmodule

@@ -14,7 +14,8 @@ module chx_evict_engine_miter
     input vb_snoop_t [     BANKS-1:0] bank_evb_snoop_i,
     input logic                       trk_evb_pull_valid_i,
     input vb_pull_t                   trk_evb_pull_i,
-    input logic                       hif_evb_data_ready_i
+    input logic                       hif_evb_data_ready_i,
+    input logic                       ctl_evb_snapshot_i
 );
 
   typedef struct packed {
