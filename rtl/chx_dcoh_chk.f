@@ -9,6 +9,7 @@ rtl/chk/chx_axi_wdb_chk.sv
 rtl/chk/chx_axi_wdb_arb_chk.sv
 rtl/chk/chx_ctrl_chk.sv
 rtl/chk/chx_ctrl_walk_chk.sv
+rtl/chk/chx_ctrl_drain_chk.sv
 rtl/chk/chx_data_array_chk.sv
 rtl/chk/chx_evict_engine_chk.sv
 rtl/chk/chx_host_if_chk.sv
@@ -25,6 +26,7 @@ rtl/chk/chx_tracker_entry_chk.sv
 rtl/chk/chx_tracker_issue_chk.sv
 rtl/chk/chx_tracker_tokens_chk.sv
 rtl/chk/chx_tracker_vio_chk.sv
+rtl/chk/chx_tracker_drain_chk.sv
 rtl/chk/chx_axi_order_list_inv_chk.sv
 rtl/chk/chx_axi_bresp_inv_chk.sv
 rtl/chk/chx_axi_port_inv_chk.sv

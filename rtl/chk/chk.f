@@ -5,6 +5,7 @@ rtl/chk/chx_host_if_h2d_chk.sv
 rtl/chk/chx_host_if_d2h_chk.sv
 rtl/chk/chx_ctrl_chk.sv
 rtl/chk/chx_ctrl_walk_chk.sv
+rtl/chk/chx_ctrl_drain_chk.sv
 rtl/chk/chx_axi_order_list_chk.sv
 rtl/chk/chx_axi_split_chk.sv
 rtl/chk/chx_axi_rdb_chk.sv
@@ -23,6 +24,7 @@ rtl/chk/chx_tracker_cam_chk.sv
 rtl/chk/chx_tracker_issue_chk.sv
 rtl/chk/chx_tracker_entry_chk.sv
 rtl/chk/chx_tracker_vio_chk.sv
+rtl/chk/chx_tracker_drain_chk.sv
 rtl/chk/chx_snoop_engine_dispatch_chk.sv
 rtl/chk/chx_axi_order_list_inv_chk.sv
 rtl/chk/chx_axi_bresp_inv_chk.sv

@@ -20,7 +20,9 @@ module chx_evict_engine_chk
     input logic                            evb_hif_data_valid_o,
     input evb_d2h_data_t                   evb_hif_data_o,
     input logic                            hif_evb_data_ready_i,
+    input logic                            ctl_evb_snapshot_i,
     input logic                            evb_ctl_busy_o,
+    input logic          [ VB_ENTRIES-1:0] evict_snap_q,
     input logic          [ VB_ENTRIES-1:0] entry_valid_q,
     input logic          [ VB_ENTRIES-1:0] entry_live,
     input logic          [ VB_ENTRIES-1:0] entry_data_here_q,
@@ -156,10 +158,26 @@ module chx_evict_engine_chk
   c_output_write_back :
   cover property (evb_hif_data_valid_o && !evb_hif_data_o.snoop_valid && hif_evb_data_ready_i);
 
+  // Busy covers the entries live at the drain snapshot, each until it frees
   a_busy :
-  assert property (evb_ctl_busy_o == (entry_live != '0));
+  assert property (evb_ctl_busy_o == (evict_snap_q != '0));
   c_busy_full :
   cover property (&entry_valid_q);
+
+  a_member_live :
+  assert property ((evict_snap_q & ~entry_live) == '0);
+  c_member_retires :
+  cover property ((evict_snap_q & entry_retire) != '0);
+
+  a_member_ends_by_retire :
+  assert property (1'b1 |=> ($past(evict_snap_q & ~entry_retire) & ~evict_snap_q) == '0);
+  c_alloc_outside_snapshot :
+  cover property (!ctl_evb_snapshot_i && (evict_snap_q != '0) && (alloc_onehot != '0));
+
+  a_member_joins_at_snapshot :
+  assert property (!ctl_evb_snapshot_i |=> (evict_snap_q & ~$past(evict_snap_q)) == '0);
+  c_snapshot_at_retire :
+  cover property (ctl_evb_snapshot_i && ((entry_live & entry_retire) != '0));
 
   a_done_live :
   assert property (evb_trk_done_valid_o |-> (entry_done_q & entry_valid_q) != '0);
@@ -186,7 +204,9 @@ bind chx_evict_engine chx_evict_engine_chk u_chx_evict_engine_chk (
     .evb_hif_data_valid_o  (evb_hif_data_valid_o),
     .evb_hif_data_o        (evb_hif_data_o),
     .hif_evb_data_ready_i  (hif_evb_data_ready_i),
+    .ctl_evb_snapshot_i    (ctl_evb_snapshot_i),
     .evb_ctl_busy_o        (evb_ctl_busy_o),
+    .evict_snap_q          (evict_snap_q),
     .entry_valid_q         (entry_valid_q),
     .entry_live            (entry_live),
     .entry_data_here_q     (entry_data_here_q),
