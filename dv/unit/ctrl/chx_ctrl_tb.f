@@ -10,3 +10,4 @@ rtl/chx_ctrl.sv
 dv/unit/ctrl/chx_ctrl_tb.sv
 rtl/chk/chx_ctrl_chk.sv
 rtl/chk/chx_ctrl_walk_chk.sv
+rtl/chk/chx_ctrl_drain_chk.sv

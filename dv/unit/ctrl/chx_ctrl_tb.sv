@@ -26,6 +26,7 @@ module chx_ctrl_tb;
   logic trk_range_busy;
   logic trk_evict_busy;
   logic evb_busy;
+  logic evict_snapshot;
   logic [BANKS-1:0] walk_valid;
   walk_op_t [BANKS-1:0] walk_op;
   logic [BANKS-1:0] walk_ready;
@@ -53,6 +54,7 @@ module chx_ctrl_tb;
       .trk_ctl_range_busy_i      (trk_range_busy),
       .trk_ctl_evict_busy_i      (trk_evict_busy),
       .evb_ctl_busy_i            (evb_busy),
+      .ctl_evict_snapshot_o      (evict_snapshot),
       .ctl_bank_walk_valid_o     (walk_valid),
       .ctl_bank_walk_o           (walk_op),
       .bank_ctl_walk_ready_i     (walk_ready),
@@ -110,7 +112,7 @@ module chx_ctrl_tb;
   localparam int unsigned SettleCycles = 4;
   bit quiet_seen;
   longint unsigned drain_start_cycle;
-  longint unsigned last_evict_busy_cycle;
+  longint unsigned last_walk_answer;
   longint unsigned first_walk_cycle;
   bit walk_seen;
   int done_count[BANKS][WalkOps];
@@ -119,8 +121,11 @@ module chx_ctrl_tb;
   int violations_generated;
   int axi_busy_timer;
   int range_busy_timer;
-  int evict_timer;
-  int evb_timer;
+  longint unsigned last_walk_evict_end;
+  longint unsigned last_member_end;
+  int snapshots_seen;
+  int background_evictions;
+  bit trk_busy_q;
   bit drain_active_q;
 
   function automatic void clear_reference();
@@ -354,6 +359,31 @@ module chx_ctrl_tb;
   } walk_answer_t;
 
   walk_answer_t walk_pending[BANKS][$];
+
+  // Evictions in the tracker and the victim buffer, live from start to before finish. Members of
+  // the snapshot are held until they finish.
+  typedef struct {
+    longint unsigned start;
+    longint unsigned finish;
+    bit from_walk;
+    bit member;
+  } evict_model_t;
+
+  evict_model_t evictions[$];
+
+  function automatic bit evict_live(evict_model_t eviction, longint unsigned cycle);
+    return (eviction.start <= cycle) && (cycle < eviction.finish);
+  endfunction
+
+  function automatic void start_eviction(bit from_walk, int unsigned length);
+    evict_model_t eviction;
+    eviction.start = cycle_count + 1;
+    eviction.finish = cycle_count + 1 + length;
+    eviction.from_walk = from_walk;
+    eviction.member = 1'b0;
+    evictions.push_back(eviction);
+    if (from_walk && eviction.finish > last_walk_evict_end) last_walk_evict_end = eviction.finish;
+  endfunction
   int stray_seed = 1;
 
   task automatic drive_environment();
@@ -426,11 +456,33 @@ module chx_ctrl_tb;
         cycle_count >= drain_start_cycle + SettleCycles) begin
       quiet_seen = 1'b1;
     end
-    trk_evict_busy = (evict_timer > 0);
-    evb_busy = (evb_timer > 0);
-    if (trk_evict_busy || evb_busy) last_evict_busy_cycle = cycle_count;
-    if (evict_timer > 0) evict_timer--;
-    if (evb_timer > 0) evb_timer--;
+    // Unit busy covers the snapshot members, a cycle later in the tracker
+    begin
+      bit members_live = 1'b0;
+      foreach (evictions[index]) members_live |= evictions[index].member;
+      trk_evict_busy = trk_busy_q;
+      evb_busy = members_live;
+      trk_busy_q = members_live;
+      if (evict_snapshot) begin
+        check(drain_active, "eviction snapshot outside a drain");
+        snapshots_seen++;
+      end
+      foreach (evictions[index]) begin
+        if (evict_snapshot) evictions[index].member = evict_live(evictions[index], cycle_count);
+        evictions[index].member &= evict_live(evictions[index], cycle_count + 1);
+        if (evict_snapshot && evictions[index].member &&
+            evictions[index].finish > last_member_end) begin
+          last_member_end = evictions[index].finish;
+        end
+      end
+      evictions = evictions.find(eviction) with (eviction.finish > cycle_count + 1);
+    end
+
+    // Traffic elsewhere keeps evictions open through the whole drain
+    if (drain_active && $urandom_range(0, 9) == 0) begin
+      start_eviction(1'b0, $urandom_range(1, 200));
+      background_evictions++;
+    end
 
     // Walk answers in order, some of them retries
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
@@ -445,9 +497,9 @@ module chx_ctrl_tb;
         end else begin
           walk_done_valid[bank] = 1'b1;
           done_count[bank][answer.bank_op]++;
+          last_walk_answer = cycle_count;
           if ($urandom_range(0, 99) < 3) begin
-            evict_timer = $urandom_range(5, 60);
-            evb_timer   = $urandom_range(0, 80);
+            start_eviction(1'b1, $urandom_range(5, 80));
             evictions_started++;
           end
         end
@@ -538,8 +590,8 @@ module chx_ctrl_tb;
     walk_retry = '0;
     axi_busy_timer = 0;
     range_busy_timer = 0;
-    evict_timer = 0;
-    evb_timer = 0;
+    evictions.delete();
+    trk_busy_q = 1'b0;
     drain_active_q = 1'b0;
     for (int unsigned bank = 0; bank < BANKS; bank++) walk_pending[bank].delete();
     clear_reference();
@@ -712,6 +764,8 @@ module chx_ctrl_tb;
     retries_seen = 0;
     retry_percent = $urandom_range(0, 30);
     write_check(REG_IRQ_ENABLE, 32'h7);
+    last_member_end = 0;
+    snapshots_seen = 0;
     write_check(REG_CMD, flush ? 32'h2 : 32'h1);
     start_cycle = cycle_count;
     check(drain_active, "drain not active after the command");
@@ -740,8 +794,8 @@ module chx_ctrl_tb;
         if (changed) begin
           switch_seen  = 1'b1;
           switch_cycle = cycle_count;
-          check(cycle_count > last_evict_busy_cycle,
-                "configuration switched before the evictions finished");
+          check(cycle_count > last_walk_evict_end,
+                "configuration switched before the walk's evictions finished");
           check(walk_pending[0].size() == 0 && walk_pending[1].size() == 0,
                 "configuration switched with walk ops unanswered");
         end
@@ -749,7 +803,12 @@ module chx_ctrl_tb;
       check(cycle_count - start_cycle < 50000, "drain did not finish");
       if (cycle_count - start_cycle >= 50000) break;
     end
-    check(cycle_count > last_evict_busy_cycle, "drain ended before the evictions finished");
+    check(cycle_count > last_walk_evict_end, "drain ended before the walk's evictions finished");
+    check(snapshots_seen > 0, "no eviction snapshot in the drain");
+    check((cycle_count <= last_walk_answer + SettleCycles + 8) ||
+          (cycle_count <= last_member_end + 8), $sformatf(
+          "drain ended %0d cycles after the walk and %0d after the last snapshot member",
+          cycle_count - last_walk_answer, cycle_count - last_member_end));
     check(walk_seen, "no walk op seen");
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       for (int unsigned op = 0; op < WalkOps; op++) begin
@@ -778,9 +837,9 @@ module chx_ctrl_tb;
     check_cfg();
     write_check(REG_IRQ_STATUS, 32'h7);
     write_check(REG_IRQ_ENABLE, 32'h0);
-    $display("  %s %s%0d: %0d cycles, %0d retries, %0d evictions", flush ? "flush" : "mode change",
-             to_default ? "default " : "entry ", entry, cycle_count - start_cycle, retries_seen,
-             evictions_started);
+    $display("  %s %s%0d: %0d cycles, %0d retries, %0d evictions, %0d elsewhere",
+             flush ? "flush" : "mode change", to_default ? "default " : "entry ", entry,
+             cycle_count - start_cycle, retries_seen, evictions_started, background_evictions);
   endtask
 
   // Reset in the middle of a drain, then an access in the first cycle after it
@@ -810,7 +869,11 @@ module chx_ctrl_tb;
     violations_generated = 0;
     quiet_seen = 1'b0;
     drain_start_cycle = 0;
-    last_evict_busy_cycle = 0;
+    last_walk_evict_end = 0;
+    last_walk_answer = 0;
+    last_member_end = 0;
+    snapshots_seen = 0;
+    background_evictions = 0;
     link_ready = 1'b0;
     $display("chx_ctrl_tb: %0d drains", DRAINS);
 

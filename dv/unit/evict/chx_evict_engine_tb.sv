@@ -72,6 +72,7 @@ module chx_evict_engine_tb;
   evb_d2h_data_t evb_hif_data;
   logic hif_evb_data_ready;
   logic evb_ctl_busy;
+  logic evict_snapshot;
   violation_t evb_ctl_vio;
   stat_events_t evb_ctl_stat;
 
@@ -96,6 +97,7 @@ module chx_evict_engine_tb;
       .evb_hif_data_valid_o  (evb_hif_data_valid),
       .evb_hif_data_o        (evb_hif_data),
       .hif_evb_data_ready_i  (hif_evb_data_ready),
+      .ctl_evb_snapshot_i    (evict_snapshot),
       .evb_ctl_busy_o        (evb_ctl_busy),
       .evb_ctl_vio_o         (evb_ctl_vio),
       .evb_ctl_stat_o        (evb_ctl_stat)
@@ -140,6 +142,12 @@ module chx_evict_engine_tb;
   int unsigned snoops_at_done;
   int unsigned snoops_after_done;
   int unsigned resets;
+
+  // Drain snapshot: victims live when it was taken, and cycles since all of them were freeable
+  int snapshot_members[$];
+  int unsigned snapshots;
+  int unsigned snapshot_settled;
+  int unsigned members_outlived;
 
   initial begin
     clk = 1'b0;
@@ -211,7 +219,19 @@ module chx_evict_engine_tb;
     end
     trk_evb_pull = vb_pull_t'($urandom());
     cfg.discard_enable = discard_next;
+    evict_snapshot = 1'b0;
     if (!rst_n) return;
+
+    // Take a drain snapshot of the victims allocated so far
+    if (chance(2)) begin
+      evict_snapshot = 1'b1;
+      snapshots++;
+      snapshot_members.delete();
+      snapshot_settled = 0;
+      for (int slot = 0; slot < VB_ENTRIES; slot++) begin
+        if (slot_victim[slot] >= 0) snapshot_members.push_back(slot_victim[slot]);
+      end
+    end
 
     hif_evb_data_ready = chance(percent_ready);
 
@@ -328,8 +348,26 @@ module chx_evict_engine_tb;
             victims[victim].dirty,
             victims[victim].stale
             ));
-        check(evb_ctl_busy, "not busy with a live victim");
       end
+    end
+
+    // Busy while a snapshot member is unanswered, idle soon after every member can free
+    begin
+      bit settled = 1'b1;
+      foreach (snapshot_members[position]) begin
+        int victim = snapshot_members[position];
+        if (!victims[victim].done_seen) begin
+          check(evb_ctl_busy, $sformatf("not busy with snapshot member %0d unanswered", victim));
+          settled = 1'b0;
+        end
+        if (!victims[victim].data_here) settled = 1'b0;
+        for (int snoop = 0; snoop < SNP_ENTRIES; snoop++) begin
+          if (snoop_wait[snoop].valid && snoop_wait[snoop].victim == victim) settled = 1'b0;
+        end
+      end
+      snapshot_settled = settled ? snapshot_settled + 1 : 0;
+      if (settled && evb_ctl_busy && snapshot_members.size() != 0) members_outlived++;
+      check(!(snapshot_settled > 3 && evb_ctl_busy), "busy after every snapshot member freed");
     end
 
     // Allocation and data
@@ -509,6 +547,8 @@ module chx_evict_engine_tb;
     for (int slot = 0; slot < VB_ENTRIES; slot++) slot_victim[slot] = -1;
     for (int snoop = 0; snoop < SNP_ENTRIES; snoop++) snoop_wait[snoop].valid = 1'b0;
     for (int bank = 0; bank < BANKS; bank++) data_due[bank].delete();
+    snapshot_members.delete();
+    snapshot_settled = 0;
     expected_discard_cycle.delete();
     expected_vio_cycle.delete();
     expected_vio_victim.delete();
@@ -670,6 +710,9 @@ module chx_evict_engine_tb;
     $display("%0d snoops, %0d with data, %0d at done, %0d after done, %0d pulls before data",
              snoops, snoop_data, snoops_at_done, snoops_after_done, pulls_before_data);
     $display("%0d resets", resets);
+    $display("%0d drain snapshots, %0d cycles busy with every member freeable", snapshots,
+             members_outlived);
+    check(snapshots > 10, "too few drain snapshots");
     check(write_backs > 0 && bogus_write_backs > 0 && discards > 0 && dirty_discards > 0,
           "an eviction answer never ran");
     check(snoop_data > 0 && pulls_before_data > 0 && snoops_at_done > 0 && snoops_after_done > 0,

@@ -17,4 +17,5 @@ rtl/chk/chx_tracker_cam_chk.sv
 rtl/chk/chx_tracker_issue_chk.sv
 rtl/chk/chx_tracker_entry_chk.sv
 rtl/chk/chx_tracker_vio_chk.sv
+rtl/chk/chx_tracker_drain_chk.sv
 +incdir+dv/unit/tracker

@@ -51,6 +51,7 @@
   line_range_t [1:0] drain_range;
   logic range_busy;
   logic evict_busy;
+  logic evict_snapshot;
   violation_t vio;
   stat_events_t stat;
 
@@ -104,6 +105,7 @@
       .trk_snp_fill_idx_o          (snoop_fill_idx),
       .ctl_trk_drain_active_i      (drain_active),
       .ctl_trk_drain_range_i       (drain_range),
+      .ctl_trk_snapshot_i          (evict_snapshot),
       .trk_ctl_range_busy_o        (range_busy),
       .trk_ctl_evict_busy_o        (evict_busy),
       .trk_ctl_vio_o               (vio),

@@ -62,6 +62,7 @@ module chx_tracker_hold_tb;
     axi_done_valid = 1'b0;
     axi_done_idx = '0;
     drain_active = 1'b0;
+    evict_snapshot = 1'b0;
     drain_range[0] = '{base: '1, limit: '0};
     drain_range[1] = '{base: '1, limit: '0};
   endtask

@@ -222,6 +222,13 @@ module chx_tracker_tb;
   int unsigned masked_frees;
   int unsigned resets;
 
+  // Reference of the drain snapshot: evictions live when it is taken, until their own answer or
+  // data done, and whether any was left after each of the last two cycles
+  bit [TRK_ENTRIES-1:0] snapshot_ref;
+  bit [1:0] snapshot_any;
+  int unsigned snapshots;
+  int unsigned snapshot_replays;
+
   task automatic check(bit condition, string message);
     if (!condition) begin
       errors++;
@@ -945,6 +952,7 @@ module chx_tracker_tb;
         end else begin
           entry.kind = TRK_REPLAY;
           entry.granted = 1'b0;
+          end_snapshot_member(message.cqid);
         end
       end
       TRK_WRINV: begin
@@ -975,6 +983,8 @@ module chx_tracker_tb;
     end
     ops.delete();
     cache.delete();
+    snapshot_ref = '0;
+    snapshot_any = '0;
     host_queue.delete();
     evb_queue.delete();
     axi_queue.delete();
@@ -1013,6 +1023,7 @@ module chx_tracker_tb;
     axi_done_idx = '0;
     drain_active = 1'b0;
     drain_range = '0;
+    evict_snapshot = 1'b0;
     snoop_next = '0;
   endtask
 
@@ -1104,6 +1115,18 @@ module chx_tracker_tb;
 
     drive_idle();
     engine_step();
+
+    // Monitor: eviction busy two cycles behind the snapshot; take a snapshot now and then
+    check(evict_busy == snapshot_any[1], $sformatf(
+          "eviction busy %0d, reference %0d", evict_busy, snapshot_any[1]));
+    evict_snapshot = ($urandom_range(0, 99) == 0);
+    if (evict_snapshot) begin
+      snapshots++;
+      for (int unsigned index = 0; index < TRK_ENTRIES; index++) begin
+        snapshot_ref[index] = entries[index].live && !entries[index].freed &&
+            (entries[index].kind == TRK_EVICT);
+      end
+    end
 
     // Monitor: requests leaving, with backpressure
     req_ready = ($urandom_range(1, 100) <= 70);
@@ -1382,6 +1405,15 @@ module chx_tracker_tb;
     if (stat[STAT_EVICT_DIRTY]) evict_stats[0]++;
     if (stat[STAT_EVICT_CLEAN]) evict_stats[1]++;
     if (stat[STAT_EVICT_NODATA]) evict_stats[2]++;
+
+    snapshot_any = {snapshot_any[0], |snapshot_ref};
+  endtask
+
+  // A snapshot member leaves on its eviction's answer or data done, even if reads joined it and
+  // the entry goes on replaying them
+  task automatic end_snapshot_member(trk_idx_t index);
+    if (snapshot_ref[index] && (entries[index].items.size() != 0)) snapshot_replays++;
+    snapshot_ref[index] = 1'b0;
   endtask
 
   // The lookup's match must agree with the model of live entries
@@ -1532,6 +1564,7 @@ module chx_tracker_tb;
       entry_c entry = entries[message.idx];
       evb_done_valid = 1'b1;
       evb_done_idx = message.idx;
+      end_snapshot_member(message.idx);
       entry.pull_wait = 1'b0;
       entry.kind = TRK_REPLAY;
       entry.granted = 1'b0;
@@ -1573,6 +1606,8 @@ module chx_tracker_tb;
     int unsigned reset_cycle;
     int unsigned end_cycle;
     errors = 0;
+    snapshots = 0;
+    snapshot_replays = 0;
     cycle = 0;
     ops_issued = 0;
     ops_done = 0;
@@ -1692,6 +1727,7 @@ module chx_tracker_tb;
     check(errors_granted > 5, "too few error grants");
     check(masked_frees > 0, "no lookup met an entry freed since its compare");
     check(waits > 20, "too few waits");
+    check(snapshots > 20, "too few eviction snapshots");
     check(snoops_ahead >= RACE_MIN, "too few snoops kept ahead of waiting operations");
     check(joins_behind_snoop >= RACE_MIN, "too few joins behind a kept snoop");
 
@@ -1702,6 +1738,8 @@ module chx_tracker_tb;
     $display("%0d snoops (%0d kept), %0d error grants, %0d strays, %0d violations, %0d CAM hits",
              snoop_ops, snoops_kept, errors_granted, strays, vio_seen, cam_hits);
     $display("%0d lookups masked a freed entry, %0d resets", masked_frees, resets);
+    $display("%0d eviction snapshots, %0d members ended with joined reads", snapshots,
+             snapshot_replays);
     $display("%0d deferred snoop links (%0d folded into a fill, %0d complete at once), longest list %0d",
              snoop_links, snoops_folded, snoops_complete, longest_snoop_list);
     $display("%0d snoops without data behind one with data, %0d pops with an append, %0d on errors",
