@@ -973,6 +973,22 @@ operations (a walk evicts a valid line in either range and answers retry
 when it cannot yet), waits for every eviction to be answered and its data
 sent, switches the mode and raises the interrupt.
 
+The wait covers the evictions that were live when the walk ended, and
+evictions started later by traffic outside the ranges are not waited for.
+Once the walk has ended no line of either range is cached, so every open
+eviction of a range line was started before. In each settle cycle after the
+walk but the last, the sequencer asserts ``ctl_evict_snapshot_o``, and the
+tracker and the eviction engine record their live eviction entries and
+victim buffer entries. A tracker member leaves on its own completion, the
+host's answer to an eviction without data or the engine's done for one with
+data. It does not wait for the entry to free, because an eviction that
+accelerator reads have joined goes on replaying them and can stay valid. A
+victim buffer member leaves when its entry frees. The walk's last eviction
+reaches both units a cycle after its answer, two cycles before the settle
+starts, and the last snapshot is taken two cycles before the wait first
+samples the registered busy outputs. A flush or a default-mode change stops
+every access, so its snapshot holds every eviction.
+
 A command write is registered, and the sequencer starts one cycle later, in
 the access's answer cycle, when the target and the staging registers are
 captured. No staging write can land in that cycle, and the APB decode then
