@@ -143,8 +143,11 @@ module chx_evict_engine_tb;
   int unsigned snoops_after_done;
   int unsigned resets;
 
-  // Drain snapshot: victims live when it was taken, and cycles since all of them were freeable
+  // Drain snapshot: victims live when it was taken, and cycles since all of them were freeable.
+  // A snapshot holds from the cycle after its strobe.
   int snapshot_members[$];
+  int snapshot_next[$];
+  bit snapshot_pending;
   int unsigned snapshots;
   int unsigned snapshot_settled;
   int unsigned members_outlived;
@@ -223,14 +226,19 @@ module chx_evict_engine_tb;
     if (!rst_n) return;
 
     // Take a drain snapshot of the victims allocated so far
+    if (snapshot_pending) begin
+      snapshot_members = snapshot_next;
+      snapshot_settled = 0;
+      snapshot_pending = 1'b0;
+    end
     if (chance(2)) begin
       evict_snapshot = 1'b1;
       snapshots++;
-      snapshot_members.delete();
-      snapshot_settled = 0;
+      snapshot_next.delete();
       for (int slot = 0; slot < VB_ENTRIES; slot++) begin
-        if (slot_victim[slot] >= 0) snapshot_members.push_back(slot_victim[slot]);
+        if (slot_victim[slot] >= 0) snapshot_next.push_back(slot_victim[slot]);
       end
+      snapshot_pending = 1'b1;
     end
 
     hif_evb_data_ready = chance(percent_ready);
@@ -548,6 +556,7 @@ module chx_evict_engine_tb;
     for (int snoop = 0; snoop < SNP_ENTRIES; snoop++) snoop_wait[snoop].valid = 1'b0;
     for (int bank = 0; bank < BANKS; bank++) data_due[bank].delete();
     snapshot_members.delete();
+    snapshot_pending = 1'b0;
     snapshot_settled = 0;
     expected_discard_cycle.delete();
     expected_vio_cycle.delete();
