@@ -744,7 +744,8 @@ module chx_tracker
     end
   end
 
-  // Drain and eviction status
+  // Drain and eviction status. The eviction completions are decoded under their valids, because
+  // their indexes can be unknown in idle cycles and would spoil the snapshot in simulation.
   chx_tracker_drain #(
       .ENTRIES(ENTRIES)
   ) u_drain (
@@ -766,8 +767,8 @@ module chx_tracker
       }),
       .ctl_trk_drain_range_i(ctl_trk_drain_range_i),
       .snapshot_i(ctl_trk_snapshot_i),
-      .evict_end_i((ENTRIES'(host_evict_complete) << rsp_idx) |
-                   (ENTRIES'(evb_trk_done_valid_i) << evb_trk_done_idx_i)),
+      .evict_end_i((host_evict_complete ? ENTRIES'(1) << rsp_idx : '0) |
+                   (evb_trk_done_valid_i ? ENTRIES'(1) << evb_trk_done_idx_i : '0)),
       .trk_ctl_range_busy_o(trk_ctl_range_busy_o),
       .trk_ctl_evict_busy_o(trk_ctl_evict_busy_o)
   );
