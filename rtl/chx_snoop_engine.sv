@@ -344,12 +344,14 @@ module chx_snoop_engine
     );
   end
 
-  // Responses
+  // Responses in acceptance order
   chx_snoop_engine_rsp #(
       .ENTRIES(ENTRIES)
   ) u_rsp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .accept_valid_i (accept),
+      .accept_idx_i   (free_idx),
       .result_valid_i (bank_snp_result_valid_i),
       .result_idx_i   (result_idx),
       .result_opcode_i(result_opcode),

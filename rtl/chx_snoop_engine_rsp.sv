@@ -1,4 +1,4 @@
-// Snoop response queue
+// Snoop response order
 
 module chx_snoop_engine_rsp
   import chx_pkg::*;
@@ -7,6 +7,8 @@ module chx_snoop_engine_rsp
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        accept_valid_i,
+    input  snp_idx_t                    accept_idx_i,
     input  logic            [BANKS-1:0] result_valid_i,
     input  snp_idx_t        [BANKS-1:0] result_idx_i,
     input  d2h_rsp_opcode_e [BANKS-1:0] result_opcode_i,
@@ -18,103 +20,84 @@ module chx_snoop_engine_rsp
 
   localparam int unsigned CountWidth = $clog2(ENTRIES + 1);
 
-  typedef struct packed {
-    snp_idx_t        idx;
-    d2h_rsp_opcode_e opcode;
-  } rsp_item_t;
+  logic            [   ENTRIES-1:0] decided_q;
+  d2h_rsp_opcode_e [   ENTRIES-1:0] opcode_q;
+  snp_idx_t        [   ENTRIES-1:0] order_next_q;
+  snp_idx_t                         head_q;
+  snp_idx_t                         tail_q;
+  logic            [CountWidth-1:0] count_q;
+  logic                             head_decided;
+  d2h_rsp_opcode_e                  head_opcode;
+  logic                             pop;
 
-  localparam int unsigned ItemWidth = $bits(rsp_item_t);
-
-  logic                                  hold_q;
-  logic      [BANKS-1:0]                 hold_bank_q;
-  logic      [BANKS-1:0]                 picked;
-  logic      [BANKS-1:0]                 queue_pop_valid;
-  rsp_item_t [BANKS-1:0]                 queue_head;
-  logic      [BANKS-1:0]                 queue_pop;
-  logic      [BANKS-1:0]                 queue_push;
-  logic      [BANKS-1:0]                 candidate_valid;
-  rsp_item_t [BANKS-1:0]                 candidate;
-  logic      [BANKS-1:0]                 bank_grant;
-  logic                                  bank_grant_valid;
-  // Queue room and fill level are read by the bound checkers only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [BANKS-1:0]                 queue_push_ready;
-  logic      [BANKS-1:0][CountWidth-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Offer a result in the cycle it arrives. A refused offer stays on its bank, whose queue
-  // holds it from the next cycle.
-  assign picked = hold_q ? hold_bank_q : bank_grant;
-
-  // Keep results in resolve order per bank; a result skips its empty queue
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    rsp_item_t result_item;
-
-    assign result_item.idx = result_idx_i[bank];
-    assign result_item.opcode = result_opcode_i[bank];
-
-    assign candidate_valid[bank] = queue_pop_valid[bank] || result_valid_i[bank];
-    assign candidate[bank] = queue_pop_valid[bank] ? queue_head[bank] : result_item;
-    assign queue_pop[bank] = rsp_ready_i && picked[bank] && queue_pop_valid[bank];
-    assign queue_push[bank] = result_valid_i[bank] &&
-        !(rsp_ready_i && picked[bank] && !queue_pop_valid[bank]);
-
-    chx_fifo #(
-        .WIDTH(ItemWidth),
-        .DEPTH(ENTRIES)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(queue_push[bank]),
-        .push_ready_o(queue_push_ready[bank]),
-        .push_data_i (result_item),
-        .pop_valid_o (queue_pop_valid[bank]),
-        .pop_ready_i (queue_pop[bank]),
-        .pop_data_o  (queue_head[bank]),
-        .count_o     (queue_count[bank])
-    );
-  end
-
-  // Alternate between banks; only the one-hot grant is used
-  localparam int unsigned BankIdxWidth = (BANKS > 1) ? $clog2(BANKS) : 1;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BankIdxWidth-1:0] bank_grant_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  chx_rr_arb #(
-      .N(BANKS)
-  ) u_bank_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (candidate_valid),
-      .advance_i    (rsp_ready_i && !hold_q),
-      .grant_o      (bank_grant),
-      .grant_valid_o(bank_grant_valid),
-      .grant_index_o(bank_grant_idx)
-  );
-
-  // Hold a refused offer
+  // Record each result with its entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
-      hold_bank_q <= '0;
+      decided_q <= '0;
     end else begin
-      hold_q <= rsp_valid_o && !rsp_ready_i;
-      hold_bank_q <= picked;
-    end
-  end
-
-  always_comb begin
-    rsp_idx_o = '0;
-    rsp_opcode_o = RSP_I_HIT_I;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (picked[bank]) begin
-        rsp_idx_o = candidate[bank].idx;
-        rsp_opcode_o = candidate[bank].opcode;
+      if (accept_valid_i) begin
+        decided_q[accept_idx_i] <= 1'b0;
+      end
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (result_valid_i[bank]) begin
+          decided_q[result_idx_i[bank]] <= 1'b1;
+        end
       end
     end
   end
 
-  assign rsp_valid_o = hold_q || bank_grant_valid;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (result_valid_i[bank]) begin
+        opcode_q[result_idx_i[bank]] <= result_opcode_i[bank];
+      end
+    end
+  end
+
+  // Offer the head once decided, taking a result of this cycle through the bypass
+  always_comb begin
+    head_decided = decided_q[head_q];
+    head_opcode  = opcode_q[head_q];
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (result_valid_i[bank] && (result_idx_i[bank] == head_q)) begin
+        head_decided = 1'b1;
+        head_opcode  = result_opcode_i[bank];
+      end
+    end
+  end
+
+  assign rsp_valid_o = (count_q != '0) && head_decided;
+  assign rsp_idx_o = head_q;
+  assign rsp_opcode_o = head_opcode;
+  assign pop = rsp_valid_o && rsp_ready_i;
+
+  // Link entries in acceptance order
+  // A snoop accepted while the last queued one is taken becomes the head at once, because its
+  // link is written only in this cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (accept_valid_i) begin
+        tail_q <= accept_idx_i;
+      end
+      if (accept_valid_i && ((count_q == '0) || (pop && (count_q == CountWidth'(1))))) begin
+        head_q <= accept_idx_i;
+      end else if (pop) begin
+        head_q <= order_next_q[head_q];
+      end
+      if (accept_valid_i != pop) begin
+        count_q <= accept_valid_i ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_valid_i) begin
+      order_next_q[tail_q] <= accept_idx_i;
+    end
+  end
 
 endmodule
