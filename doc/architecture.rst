@@ -90,9 +90,9 @@ Units
        reservation
    * - Snoop engine
      - ``chx_snoop_engine``
-     - 32 entries, dispatch to banks in arrival order, responses, deferred
-       snoop actions and list links, the two snoop-rule checks, latency
-       measurement, snoop credit return
+     - 32 entries, dispatch to banks in arrival order, responses in
+       acceptance order, deferred snoop actions and list links, the two
+       snoop-rule checks, latency measurement, snoop credit return
    * - Eviction engine
      - ``chx_evict_engine``
      - victim buffer, write-pull, discard, stale and forwarded data
@@ -901,12 +901,18 @@ never from the way, and the entry is not freed.
 Snoop engine
 ------------
 
-A snoop takes an entry when the host channel interface hands it over.
-Snoops are queued per bank in arrival order and resolve in that order. The
-response leaves as soon as resolve has decided it and response credit is
-available. The engine checks the two snoop rules (a grant for a line with an
-unanswered snoop; a second snoop to a line whose unanswered snoop carries
-another host transaction tag) and reports violations.
+A snoop takes an entry when the host channel interface hands it over. Snoops
+are queued per bank in arrival order and resolve in that order. Responses
+leave in acceptance order across both banks. The engine links its entries into
+one queue as the snoops are accepted, and the head's response leaves as soon
+as resolve has decided it and response credit is available. A result for the
+head is offered in the cycle it arrives, and an offer stays valid until the
+host interface takes it. Snoops are accepted at most one a cycle, so a snoop
+whose result is ready leaves at most one cycle after the one ahead of it and
+meets the 40-cycle bound whenever the older snoops do. The engine checks the
+two snoop rules (a grant for a line with an unanswered snoop; a second snoop
+to a line whose unanswered snoop carries another host transaction tag) and
+reports violations.
 
 An entry is freed when three things have happened: its response has been
 taken, its data has been sent if the response carries data, and its deferred
