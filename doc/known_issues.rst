@@ -131,7 +131,7 @@ the requirements ask for but that has not been done is listed as well.
        list heads as the engine hands them back, and that the real tracker
        keeps those heads is checked in simulation (``a_list_order``). The
        snoop response time is proved in parts: a bank takes a waiting snoop
-       within 5 cycles (full size), and the engine alone answers within 4
+       within 5 cycles (full size), and the engine alone answers within 3
        engine cycles (two entries). The whole 40-cycle bound did not close. It
        is checked in simulation by ``chx_dcoh_snoop_latency_chk`` and
        measured by the latency tests. R burst accounting is proved on the

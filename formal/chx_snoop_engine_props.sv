@@ -160,6 +160,7 @@ module chx_snoop_engine_props
   snp_idx_t        [ ENTRIES-1:0]                ahead;
   logic            [ ENTRIES-1:0]                has_next;
   snp_idx_t        [ ENTRIES-1:0]                next;
+  logic            [ ENTRIES-1:0][  ENTRIES-1:0] older;
   logic            [   BANKS-1:0]                successor_known_q;
   snp_idx_t        [   BANKS-1:0]                successor_idx_q;
   uqid_t           [   BANKS-1:0]                successor_uqid_q;
@@ -220,7 +221,8 @@ module chx_snoop_engine_props
       .behind_o          (behind),
       .ahead_o           (ahead),
       .has_next_o        (has_next),
-      .next_o            (next)
+      .next_o            (next),
+      .older_o           (older)
   );
 
   // Remember the successor the engine must hand back for the index named
@@ -389,6 +391,16 @@ module chx_snoop_engine_props
         assert (snp_hif_rsp.opcode == opcode[rsp_idx]);
       end
 
+      // The response offered is that of the oldest unanswered snoop, as soon as it is resolved
+      if (snp_hif_rsp_valid) begin
+        assert (older[rsp_idx] == '0);
+      end
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (live[entry] && !answered[entry] && resolved[entry] && older[entry] == '0) begin
+          assert (snp_hif_rsp_valid && rsp_idx == snp_idx_t'(entry));
+        end
+      end
+
       // The entry frees exactly when its response, data and deferred action are done
       assert (dut.entry_valid_q[ENTRIES-1:0] == live);
 
@@ -424,6 +436,18 @@ module chx_snoop_engine_props
     end
   end
 
+  // A younger snoop already resolved waits behind the response that leaves
+  logic younger_resolved;
+
+  always_comb begin
+    younger_resolved = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (live[entry] && !answered[entry] && resolved[entry] && older[entry][rsp_idx]) begin
+        younger_resolved = 1'b1;
+      end
+    end
+  end
+
   // Reachability
   always_comb begin
     if (rst_ni) begin
@@ -437,6 +461,7 @@ module chx_snoop_engine_props
         cover (|(performed_now & reloaded_q));
       end
       cover (|(performed_now & tracker_head_q & has_next));
+      cover (rsp_fire && younger_resolved);
       if (BOUND != 0) begin
         cover (snp_hif_rsp_valid && int'(wait_count[rsp_idx]) == BOUND - 1);
       end

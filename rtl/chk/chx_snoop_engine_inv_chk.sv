@@ -57,6 +57,9 @@ module chx_snoop_engine_inv_chk
   snp_idx_t        [ ENTRIES-1:0]                ahead_q;
   logic            [ ENTRIES-1:0]                has_next_q;
   snp_idx_t        [ ENTRIES-1:0]                next_q;
+  logic            [ ENTRIES-1:0][  ENTRIES-1:0] older_q;
+  logic            [ ENTRIES-1:0]                oldest_resolved;
+  logic                                          younger_resolved;
 
   snp_idx_t        [   BANKS-1:0]                dispatch_idx;
 
@@ -114,7 +117,8 @@ module chx_snoop_engine_inv_chk
       .behind_o          (behind_q),
       .ahead_o           (ahead_q),
       .has_next_o        (has_next_q),
-      .next_o            (next_q)
+      .next_o            (next_q),
+      .older_o           (older_q)
   );
 
   default clocking @(posedge clk_i);
@@ -140,6 +144,31 @@ module chx_snoop_engine_inv_chk
       snp_hif_rsp_o.opcode == opcode_q[rsp_idx]);
   c_response_with_data :
   cover property (rsp_fire && data_owed_q[rsp_idx]);
+
+  // Responses leave in acceptance order, the oldest unanswered one as soon as it is resolved
+  always_comb begin
+    younger_resolved = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      oldest_resolved[entry] = live_q[entry] && !answered_q[entry] && resolved_q[entry] &&
+          (older_q[entry] == '0);
+      if (live_q[entry] && !answered_q[entry] && resolved_q[entry] && older_q[entry][rsp_idx]) begin
+        younger_resolved = 1'b1;
+      end
+    end
+  end
+
+  a_response_order :
+  assert property (snp_hif_rsp_valid_o |-> older_q[rsp_idx] == '0);
+  c_response_order :
+  cover property (rsp_fire && younger_resolved);
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_prompt
+    a_response_prompt :
+    assert property (oldest_resolved[entry] |-> snp_hif_rsp_valid_o &&
+        rsp_idx == snp_idx_t'(entry));
+  end
+  c_response_prompt :
+  cover property (rsp_fire && $past(rsp_fire) && younger_resolved);
 
   // An entry frees exactly when its response and data have left and its deferred action is done
   a_entry_frees_when_done :

@@ -48,7 +48,8 @@ module chx_snoop_engine_ref
     output logic            [ ENTRIES-1:0]                 behind_o,
     output snp_idx_t        [ ENTRIES-1:0]                 ahead_o,
     output logic            [ ENTRIES-1:0]                 has_next_o,
-    output snp_idx_t        [ ENTRIES-1:0]                 next_o
+    output snp_idx_t        [ ENTRIES-1:0]                 next_o,
+    output logic            [ ENTRIES-1:0][   ENTRIES-1:0] older_o
 );
 
   logic [ENTRIES-1:0] live_q;
@@ -83,6 +84,8 @@ module chx_snoop_engine_ref
   snp_idx_t [ENTRIES-1:0] next_now;
   logic [ENTRIES-1:0] gains_ahead;
   snp_idx_t [ENTRIES-1:0] ahead_now;
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
+  logic [ENTRIES-1:0] held_back;
 
   // Deferred actions performed this cycle, by the tracker or by the fill a snoop was folded into
   always_comb begin
@@ -192,8 +195,37 @@ module chx_snoop_engine_ref
     ahead_q <= ahead_now;
   end
 
-  // Update the table. The wait leaves out the bank's own resolve time and cycles lost to a busy
-  // bank or a stalled response, so it measures the engine alone.
+  // Keep the unanswered snoops accepted before each one, which its response follows
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (accept_i && accept_idx_i == snp_idx_t'(entry)) begin
+          older_q[entry] <= live_q & ~answered_q & ~answered_now;
+        end else begin
+          older_q[entry] <= older_q[entry] & ~answered_now;
+        end
+      end
+    end
+  end
+
+  // Find the snoops held back by an older one that is resolving or waiting at a busy bank
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      held_back[entry] = 1'b0;
+      for (int unsigned other = 0; other < ENTRIES; other++) begin
+        if (older_q[entry][other] && (in_bank_q[other] ||
+            (!resolved_q[other] && bank_stalled_i[bank_q[other]]))) begin
+          held_back[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update the table. The wait leaves out the resolve time and busy bank cycles of the snoop and
+  // of the older snoops its response follows, and cycles of a stalled response, so it measures
+  // the engine alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q         <= '0;
@@ -226,7 +258,7 @@ module chx_snoop_engine_ref
           data_owed_q[entry] <= owed_now[entry];
           data_sent_q[entry] <= data_sent_q[entry] || sent_now[entry];
           if (!answered_q[entry] && !in_bank_q[entry] && !output_stalled_i &&
-              !bank_stalled_i[bank_q[entry]] && wait_o[entry] != '1) begin
+              !bank_stalled_i[bank_q[entry]] && !held_back[entry] && wait_o[entry] != '1) begin
             wait_o[entry] <= wait_o[entry] + 1'b1;
           end
         end
@@ -271,5 +303,6 @@ module chx_snoop_engine_ref
   assign ahead_o = ahead_q;
   assign has_next_o = has_next_q;
   assign next_o = next_q;
+  assign older_o = older_q;
 
 endmodule
