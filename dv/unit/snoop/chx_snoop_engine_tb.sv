@@ -135,6 +135,7 @@ module chx_snoop_engine_tb;
   snoop_t snoops[$];
   int live[$];
   int bank_expect[BANKS][$];
+  int answer_order[$];
   timed_t bank_results[BANKS][$];
   timed_t data_schedule[$];
   expected_vio_t expected_vios[$];
@@ -208,6 +209,7 @@ module chx_snoop_engine_tb;
   int unsigned reads_checked;
   int unsigned longest_list;
   int unsigned folded_count;
+  int unsigned younger_resolved_waits;
 
   initial begin
     clk = 1'b0;
@@ -602,6 +604,7 @@ module chx_snoop_engine_tb;
       end
       live.push_back(request_uid);
       bank_expect[line_bank(entry.line)].push_back(request_uid);
+      answer_order.push_back(request_uid);
       expected_stat_cycle.push_back(cycle + 1);
       expected_stat_kind.push_back(
           entry.opcode == SNP_DATA ? STAT_SNOOP_DATA :
@@ -670,6 +673,12 @@ module chx_snoop_engine_tb;
 
     observe_lists();
 
+    // The oldest unanswered snoop is offered from the cycle it resolves
+    if (answer_order.size() > 0 && snoops[answer_order[0]].resolved) begin
+      check(snp_hif_rsp_valid && snp_hif_rsp.uqid == snoops[answer_order[0]].uqid, $sformatf(
+            "uqid %0h resolved and oldest but not offered", snoops[answer_order[0]].uqid));
+    end
+
     // Response leaves
     if (snp_hif_rsp_valid && hif_snp_rsp_ready) begin
       int found = -1;
@@ -690,6 +699,24 @@ module chx_snoop_engine_tb;
               snp_hif_rsp.opcode,
               snoops[found].response
               ));
+        // Responses leave in acceptance order across both banks
+        if (answer_order.size() > 0 && answer_order[0] == found) begin
+          for (int position = 1; position < answer_order.size(); position++) begin
+            if (snoops[answer_order[position]].resolved) begin
+              younger_resolved_waits++;
+              break;
+            end
+          end
+          void'(answer_order.pop_front());
+        end else begin
+          check(0, $sformatf("uqid %0h answered before older snoops", snp_hif_rsp.uqid));
+          foreach (answer_order[position]) begin
+            if (answer_order[position] == found) begin
+              answer_order.delete(position);
+              break;
+            end
+          end
+        end
         snoops[found].answered = 1'b1;
         snoops[found].answer_cycle = cycle;
         // Port figure: the ingress wait, the cycles here, and the host interface register
@@ -782,6 +809,7 @@ module chx_snoop_engine_tb;
 
   task automatic model_reset();
     live.delete();
+    answer_order.delete();
     defer_list.delete();
     defer_busy.delete();
     fold_members.delete();
@@ -997,6 +1025,9 @@ module chx_snoop_engine_tb;
     check(performed_first > 0 && reads_checked > 100 && folded_count > 100,
           "a deferred snoop case never ran");
     check(longest_list > 4, "no line kept more than four deferred snoops");
+    $display("%0d responses left while a younger snoop was already resolved",
+             younger_resolved_waits);
+    check(younger_resolved_waits > 0, "no resolved snoop waited behind an older one");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
