@@ -111,7 +111,7 @@ target that measured them.
 | the same in write-back mode, warm cache, silent clean victims | at least 0.55 fills a cycle | 0.561 | `make test`, `sys_wb_fill_rate` |
 | the same, bursts of 1 to 16 lines at random starts | at least 0.55 fills a cycle | 0.559 | `make test`, `sys_stream_fill_random` |
 | the same, 5-line bursts on even lines, 60% in one bank | at least 0.55 fills a cycle | 0.558 | `make test`, `sys_stream_fill_even_five` |
-| snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 16 cycles, both banks | `make test`, `sys_snoop_latency` |
+| snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 11 cycles, both banks | `make test`, `sys_snoop_latency` |
 | the same with all 32 snoops kept on one bank | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_bank` |
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_row` |
 | the same with the snoops on one row and partial writes placed to close it, in turn on two rows | at most 40 cycles | 34 and 33 cycles | `make test`, `share_merge_rows`, `share_merge_alternate` |
