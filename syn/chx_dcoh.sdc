@@ -18,10 +18,13 @@ set port_clock_latency 150
 
 # Raise it where a unit's own tree is deeper. The accelerator port's tree takes
 # 210 to 460 ps at WC, and its input hold cannot be repaired at 150 ps.
-# The tracker's tree is deeper still (380 to 410 ps at WC), but it keeps 150 ps.
-# Its worst setup paths start at its input ports, and a higher value would take
-# the same amount off them, while its input hold is repaired at 150 ps.
 set unit_port_clock_latency {chx_axi_port 200}
+
+# Time the tracker's maximum port delays from a WC value and its minimum ones
+# from a BC value, each inside its own tree at that corner (syn/README.rst).
+# Two virtual clocks are used because one latency pair cannot do this for the
+# outputs, whose setup check takes the early capture latency.
+set unit_port_clock_range {chx_tracker {430 250}}
 
 # Clock
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
@@ -35,7 +38,18 @@ set_clock_uncertainty -hold 20 [get_clocks core_clock]
 # whole insertion delay.
 set layout [info exists ::env(PLATFORM)]
 set port_clock core_clock
-if {$layout} {
+set port_min_clock core_clock
+if {$layout && [dict exists $unit_port_clock_range $::env(DESIGN_NAME)]} {
+  lassign [dict get $unit_port_clock_range $::env(DESIGN_NAME)] latency_max latency_min
+  create_clock -name port_clock -period $clock_period
+  set_clock_latency -source $latency_max [get_clocks port_clock]
+  create_clock -name port_min_clock -period $clock_period
+  set_clock_latency -source $latency_min [get_clocks port_min_clock]
+  set_clock_uncertainty -setup 50 [get_clocks {port_clock port_min_clock}]
+  set_clock_uncertainty -hold 20 [get_clocks {port_clock port_min_clock}]
+  set port_clock port_clock
+  set port_min_clock port_min_clock
+} elseif {$layout} {
   if {[dict exists $unit_port_clock_latency $::env(DESIGN_NAME)]} {
     set port_clock_latency [dict get $unit_port_clock_latency $::env(DESIGN_NAME)]
   }
@@ -44,6 +58,7 @@ if {$layout} {
   set_clock_uncertainty -setup 50 [get_clocks port_clock]
   set_clock_uncertainty -hold 20 [get_clocks port_clock]
   set port_clock port_clock
+  set port_min_clock port_clock
 }
 
 # Data ports, excluding the clock and the reset
@@ -56,9 +71,9 @@ set data_outputs [all_outputs]
 # clock-to-output time of 50 ps before an input and a hold time of 20 ps after an output.
 set port_delay_max [expr {$outside_share * $clock_period}]
 set_input_delay -max $port_delay_max -clock $port_clock $data_inputs
-set_input_delay -min $input_delay_min -clock $port_clock $data_inputs
+set_input_delay -min $input_delay_min -clock $port_min_clock -add_delay $data_inputs
 set_output_delay -max $port_delay_max -clock $port_clock $data_outputs
-set_output_delay -min $output_delay_min -clock $port_clock $data_outputs
+set_output_delay -min $output_delay_min -clock $port_min_clock -add_delay $data_outputs
 
 # Drive and load at the ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
@@ -71,7 +86,7 @@ set_load 4 $data_outputs
 # the port delays and recovery and removal are timed.
 if {$layout} {
   set_input_delay -max $port_delay_max -clock $port_clock [get_ports $reset_port]
-  set_input_delay -min $input_delay_min -clock $port_clock [get_ports $reset_port]
+  set_input_delay -min $input_delay_min -clock $port_min_clock -add_delay [get_ports $reset_port]
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $reset_port]
 } else {
   set_false_path -from [get_ports $reset_port]
