@@ -30,7 +30,7 @@ include tools/pnr.mk
 include tools/gatesim.mk
 
 .PHONY: help ci ci-simulate ci-coverage ci-prove costs lint lint-design lint-checkers lint-common test elab \
-  elab-common coverage coverage-build formal mutants model synth pnr pnr-unit gatesim clean
+  elab-common coverage coverage-build formal mutants model synth pnr pnr-unit pnr-timing gatesim clean
 
 help:
 	@echo "make ci          lint, test, elab, mutants, coverage and formal, as CI runs them"
@@ -44,6 +44,7 @@ help:
 	@echo "make synth       synthesis and timing at the slow corner (SYNTH_TOP=unit for one unit)"
 	@echo "make pnr         layout of every unit, equivalence, and gatesim (PNR_UNITS=list)"
 	@echo "make pnr-unit    layout and equivalence of one unit (PNR_UNIT=name)"
+	@echo "make pnr-timing  port timing of a finished unit layout (PNR_UNIT=name, PORT_LATENCY=ps)"
 	@echo "make gatesim     smoke test and reset from unknown state on the synthesized netlist"
 	@echo "make costs       rewrite .ci/costs.txt from the results of the last runs"
 	@echo "make model, mutants"
@@ -184,6 +185,10 @@ pnr: | require-design
 # Layout of one unit (PNR_UNIT=name)
 pnr-unit: | require-design
 	@$(pnr_unit_run)
+
+# Port timing of a finished unit layout (PORT_LATENCY="WC 430 BC 250", one value, or none)
+pnr-timing:
+	@$(pnr_timing_run)
 
 # Top-level test and reset from unknown state on the synthesized netlist
 gatesim: | require-design
