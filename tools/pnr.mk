@@ -64,3 +64,30 @@ endef
 export pnr_unit
 
 pnr_unit_run = bash -c "$$pnr_unit"
+
+# Port timing of a finished layout, through the flow's run target on the router
+PORT_LATENCY ?=
+define pnr_timing
+set -euo pipefail
+unit=$(PNR_UNIT)
+dir=$(abspath $(PNR_DIR))
+results=$$dir/results/asap7/$$unit/base
+report=$$dir/reports/asap7/$$unit/base/6_port_timing.rpt
+for file in 6_final.odb 6_final.sdc 6_final.spef; do
+  [[ -f $$results/$$file ]] || { echo "pnr-timing: FAIL $$unit, $$results/$$file is missing"; exit 1; }
+done
+rm -f "$$report"
+latency='$(PORT_LATENCY)'
+echo "pnr-timing: $$unit, port clock latency $${latency:-of the layout}"
+PORT_LATENCY='$(PORT_LATENCY)' make --no-print-directory -C "$$dir" -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$$unit WORK_HOME="$$dir" \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) RUN_SCRIPT=$(abspath syn/port_timing.tcl) \
+  RUN_LOG_NAME_STEM=6_port_timing run | grep --line-buffered -E '^port timing|^Error|^\[ERROR' || true
+
+# The run target hides the router's exit status, so the report decides
+[[ -s $$report ]] || { echo "pnr-timing: FAIL $$unit, no report, see $$dir/logs/asap7/$$unit/base/6_port_timing.log"; exit 1; }
+echo "pnr-timing: $$unit, report in $$report"
+endef
+export pnr_timing
+
+pnr_timing_run = bash -c "$$pnr_timing"
