@@ -53,7 +53,7 @@ the requirements ask for but that has not been done is listed as well.
        resource waiter change lengthened, and from the host response into
        the entries and through the completion picked beside the arbiter
        into the issue pick and the wake flag. Its layout nevertheless meets
-       setup with 37.6 ps to spare.
+       setup with 22.9 ps to spare.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
        misses to that row, the worst snoop response measured is 36
@@ -74,16 +74,18 @@ the requirements ask for but that has not been done is listed as well.
        host that keeps breaking the snoop rules sees its snoops wait for
        the reports.
    * - Tracker layout margin
-     - ``chx_tracker`` passes its layout on the final RTL with 37.6 ps of
-       setup slack at WC and hold met at both corners (``make pnr-unit``, at
-       30% utilization). Hold repair still adds about 56,000 buffers, mostly
-       on input paths, because its clock tree (442 to 448 ps at WC) is far
-       deeper than the 150 ps port clock latency. Earlier layouts missed
-       setup by up to 51.5 ps where the padding of a short path landed on a
-       long path that shares a net with it, so every change to the tracker's
-       input logic must be laid out again. The first attempt, at the common
-       45% utilization, was stopped after 1 h 45 min in global routing with
-       no progress on its overflow.
+     - ``chx_tracker`` passes its layout on the final RTL with its ports
+       timed against its own clock tree, 430 ps for setup at WC and 250 ps
+       for hold at BC (``make pnr-unit``, at 30% utilization; the tree is
+       given in ``syn/README.rst``). Setup at WC is met by 22.9 ps and hold
+       at BC by 20.0 ps, and hold repair adds 27,077 buffers. With the
+       latency at the late end of each tree, setup at WC misses by 22.1 ps
+       and hold at BC by 10.0 ps (``make pnr-timing``). Earlier layouts, at
+       150 ps, missed setup by up to 51.5 ps where the padding of a short
+       path landed on a long path that shares a net with it, so every change
+       to the tracker's input logic must be laid out again. The first
+       attempt, at the common 45% utilization, was stopped after 1 h 45 min
+       in global routing with no progress on its overflow.
    * - Whole design not laid out
      - The layout runs unit by unit (``syn/README.rst``), and every unit
        passes on the final RTL. One attempt at the whole design as a single

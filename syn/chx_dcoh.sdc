@@ -20,10 +20,10 @@ set port_clock_latency 150
 # 210 to 460 ps at WC, and its input hold cannot be repaired at 150 ps.
 set unit_port_clock_latency {chx_axi_port 200}
 
-# Time the tracker's maximum port delays from a WC value and its minimum ones
-# from a BC value, each inside its own tree at that corner (syn/README.rst).
-# Two virtual clocks are used because one latency pair cannot do this for the
-# outputs, whose setup check takes the early capture latency.
+# Time the tracker's maximum port delays from a value inside its tree at WC and
+# the minimum ones from a value inside its tree at BC (syn/README.rst), because
+# 150 ps lies below its tree at both corners. Two virtual clocks are needed,
+# because one clock's early latency serves both input hold and output setup.
 set unit_port_clock_range {chx_tracker {430 250}}
 
 # Clock
