@@ -742,3 +742,56 @@ proposal as the rows say.
        both reset to 0. The composed proof lets each bank's snoops start
        and stop freely. No directed test of storm edges is written.
      - ``chx_axi_wdb_share`` (pass)
+   * - R68
+     - A drain that waits for the tracker entries of the evictions open at
+       the end of its walk can still hang. A read joined to the dirty
+       eviction of a line outside the ranges keeps that entry live after
+       the write-pull as a request of its own, and an accelerator that
+       keeps reading the line keeps the entry live for ever.
+     - medium
+     - Each snapshot bit is cleared by its eviction's own completion (the
+       host's answer to an eviction without data, the eviction engine's
+       done for one with data), not by the entry being freed, and a reused
+       index is never waited for.
+     - ``tracker_seed1`` (pass, 94 snapshot members completed with joined
+       reads), ``sys_mode_change_evicting``,
+       ``sys_mode_change_evicting_slow``,
+       ``sys_mode_change_evicting_no_range`` (pass); checker
+       ``chx_tracker_drain_chk``
+   * - R69
+     - With a row for snoops after an eviction's answer added, the rows
+       for a victim not yet taken by a snoop and the case of an eviction
+       crossing a snoop still matched a snoop after the answer, so the
+       specification gave two outcomes for one case.
+     - low
+     - The victim rows and the crossing case name an eviction not yet
+       answered, and a case for a snoop accepted with or after the answer
+       was added.
+     - ``doc/interface.rst``; ``evict_snoop_after_pull_dirty``,
+       ``evict_snoop_after_pull_clean``,
+       ``evict_snoop_after_drop_dirty_sent``,
+       ``evict_snoop_after_drop_clean_dropped`` (pass)
+   * - R70
+     - A host that breaks rule 2 answers an eviction while a snoop to its
+       line waits. If that snoop marks the victim just before the answer
+       is applied and the write-back takes its bogus bit earlier, the
+       snoop forwards the data and the write-back still leaves valid.
+     - low
+     - The write-back takes its bogus bit when it is issued, at least two
+       cycles after the answer is applied, so every mark of a snoop
+       resolved before the answer is in it. A snoop resolved after the
+       answer marks nothing. The specification allows either consistent
+       outcome for this violation.
+     - ``evict_engine_seed1``, ``evict_engine_seed2`` (pass); checkers
+       ``a_write_back_bogus`` and ``a_snoop_before_answer``; no top-level
+       test breaks rule 2 this way
+   * - R71
+     - Software clears VLOG_OVERFLOW in a cycle in which a report queue
+       drops reports. If the clear wins, those violations are neither
+       logged nor counted.
+     - low
+     - The clearing write loads the losses of its own cycle, and
+       VLOG_OVERFLOW is defined as the violations not logged because the
+       log or a report queue in front of it was full.
+     - ``ctrl_seed1`` (pass), which drives losses and clears at random;
+       no test is known to place both in one cycle
