@@ -54,6 +54,14 @@ the requirements ask for but that has not been done is listed as well.
        the entries and through the completion picked beside the arbiter
        into the issue pick and the wake flag. Its layout nevertheless meets
        setup with 22.9 ps to spare.
+   * - Streaming fill rate of one-line reads
+     - The requirement of 0.55 fills a cycle for streaming reads to distinct
+       lines against a 200-cycle host is met by the burst patterns that the
+       fill rate tests measure (0.558 to 0.561) but not by one-line reads, for
+       which ``sys_stream_fill_single`` measures 0.292 and is listed as a
+       known failure. The accelerator port holds at most 64 reads, so 64
+       one-line reads that each wait about 207 cycles for their fill cannot
+       pass about 0.31 fills a cycle.
    * - Snoop latency margin with a blocked data row
      - With all 32 snoops on one bank-0 data row and partial-write
        misses to that row, the worst snoop response measured is 36
@@ -134,7 +142,8 @@ the requirements ask for but that has not been done is listed as well.
        keeps those heads is checked in simulation (``a_list_order``). The
        snoop response time is proved in parts: a bank takes a waiting snoop
        within 5 cycles (full size), and the engine alone answers within 3
-       engine cycles (two entries). The whole 40-cycle bound did not close. It
+       engine cycles (two entries), not counting the cycles in which an older
+       snoop it must follow is still at its bank. The whole 40-cycle bound did not close. It
        is checked in simulation by ``chx_dcoh_snoop_latency_chk`` and
        measured by the latency tests. R burst accounting is proved on the
        read split and the read data buffer at small sizes, and the two are
