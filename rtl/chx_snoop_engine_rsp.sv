@@ -35,22 +35,16 @@ module chx_snoop_engine_rsp
     if (!rst_ni) begin
       decided_q <= '0;
     end else begin
-      if (accept_valid_i) begin
-        decided_q[accept_idx_i] <= 1'b0;
-      end
+      if (accept_valid_i) decided_q[accept_idx_i] <= 1'b0;
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (result_valid_i[bank]) begin
-          decided_q[result_idx_i[bank]] <= 1'b1;
-        end
+        if (result_valid_i[bank]) decided_q[result_idx_i[bank]] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (result_valid_i[bank]) begin
-        opcode_q[result_idx_i[bank]] <= result_opcode_i[bank];
-      end
+      if (result_valid_i[bank]) opcode_q[result_idx_i[bank]] <= result_opcode_i[bank];
     end
   end
 
@@ -80,24 +74,18 @@ module chx_snoop_engine_rsp
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      if (accept_valid_i) begin
-        tail_q <= accept_idx_i;
-      end
+      if (accept_valid_i) tail_q <= accept_idx_i;
       if (accept_valid_i && ((count_q == '0) || (pop && (count_q == CountWidth'(1))))) begin
         head_q <= accept_idx_i;
       end else if (pop) begin
         head_q <= order_next_q[head_q];
       end
-      if (accept_valid_i != pop) begin
-        count_q <= accept_valid_i ? count_q + 1'b1 : count_q - 1'b1;
-      end
+      if (accept_valid_i != pop) count_q <= accept_valid_i ? count_q + 1'b1 : count_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept_valid_i) begin
-      order_next_q[tail_q] <= accept_idx_i;
-    end
+    if (accept_valid_i) order_next_q[tail_q] <= accept_idx_i;
   end
 
 endmodule

@@ -29,8 +29,11 @@ module chx_tracker_drain
   localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
 
   // The check sweeps the entries eight a cycle. An entry that starts while the sweep is past
-  // it is caught when it starts, so the flag is never low while such an entry lives.
+  // it is caught when it starts, so the flag is never low while such an entry lives. The
+  // starting lines are registered before their range check, which is too long for the port.
   logic [GroupWidth-1:0] group_q;
+  logic [BANKS-1:0] settle_valid_q;
+  line_addr_t [BANKS-1:0] settle_line_q;
   logic found_q;
   logic busy_q;
   logic [Lanes-1:0] lane_hit;
@@ -49,8 +52,8 @@ module chx_tracker_drain
           in_either(entry_line_i[entry], ctl_trk_drain_range_i);
     end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      settle_hit[bank] = settle_valid_i[bank] &&
-          in_either(settle_line_i[bank], ctl_trk_drain_range_i);
+      settle_hit[bank] = settle_valid_q[bank] &&
+          in_either(settle_line_q[bank], ctl_trk_drain_range_i);
     end
   end
 
@@ -61,8 +64,12 @@ module chx_tracker_drain
       group_q <= '0;
       found_q <= 1'b0;
       busy_q  <= 1'b1;
+      settle_valid_q <= '0;
+      settle_line_q <= '0;
     end else begin
       group_q <= sweep_end ? '0 : group_q + 1'b1;
+      settle_valid_q <= settle_valid_i;
+      settle_line_q <= settle_line_i;
       if (sweep_end) begin
         busy_q  <= found_q || (|lane_hit) || (|settle_hit);
         found_q <= 1'b0;
@@ -83,7 +90,8 @@ module chx_tracker_drain
     end
   end
 
-  assign trk_ctl_range_busy_o = ctl_trk_drain_active_i && ((sweeps_q != 2'd2) || busy_q || found_q);
+  assign trk_ctl_range_busy_o = ctl_trk_drain_active_i &&
+      ((sweeps_q != 2'd2) || busy_q || found_q || (|settle_hit));
 
   // Evictions still waiting for the host
   logic [ENTRIES-1:0] evict_live;
