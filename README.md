@@ -111,6 +111,7 @@ target that measured them.
 | the same in write-back mode, warm cache, silent clean victims | at least 0.55 fills a cycle | 0.561 | `make test`, `sys_wb_fill_rate` |
 | the same, bursts of 1 to 16 lines at random starts | at least 0.55 fills a cycle | 0.559 | `make test`, `sys_stream_fill_random` |
 | the same, 5-line bursts on even lines, 60% in one bank | at least 0.55 fills a cycle | 0.558 | `make test`, `sys_stream_fill_even_five` |
+| the same, one-line reads to sequential lines | at least 0.55 fills a cycle | not met, 0.292 (64 reads outstanding against a 200-cycle host allow about 0.31) | `make test`, `sys_stream_fill_single` (listed known failure) |
 | snoop response, acceptance to departure, saturated accelerator traffic | at most 40 cycles | 11 cycles, both banks | `make test`, `sys_snoop_latency` |
 | the same with all 32 snoops kept on one bank | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_bank` |
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_row` |
