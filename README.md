@@ -121,7 +121,7 @@ target that measured them.
 | clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 90 ps of slack | `make synth` |
 | clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -140 ps, total -2,390 ps over 49 endpoints (tracker issue into the entry offers, read split mode register, tag pipe state write) | `make synth` |
 | cells, registers, area | | 550,083 cells, 99,160 registers, 138,064 um2, 81 RAM macros | `make synth` |
-| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by all 8 units on the final RTL; least margin the tracker, 22.9 ps of WC setup with its ports timed against its own clock tree | `make pnr-unit` (figures per unit in `syn/README.rst`) |
+| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | not met by the tracker, which misses WC setup by 45.5 ps on 2 endpoints (an input into the drain's busy and found flags) with every net routed, no DRC violation, hold met and an equivalent netlist. The other 7 units meet it on the final RTL. | `make pnr-unit` (figures per unit in `syn/README.rst`) |
 | whole design as one layout | | not completed: global routing reached with 3,310 tracks of overflow, detailed routing not reached (`syn/README.rst`) | `make pnr-unit PNR_UNIT=chx_dcoh` |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
@@ -158,6 +158,7 @@ Release 1.0 is not claimed. While snoops wait at both banks, a new read or
 write, or a write that may merge, can be held back without a bound at the bank
 arbiter and the write data buffer port. The completion bound is proved for
 read-type tracker entries only, the tracker's progress is proved bounded and
-on a model, the netlist before repair still misses the clock, and the whole
-design has not been laid out as one. The open items are in
+on a model, the netlist before repair still misses the clock, the tracker's
+layout of the final RTL misses setup, and the whole design has not been laid
+out as one. The open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
