@@ -118,9 +118,9 @@ target that measured them.
 | the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 8 cycles | `make test`, `sys_snpcur_storm` |
 | accelerator access, handshake to last R beat or B, every top-level test | at most T + S of `doc/interface.rst` | 154,345 accesses checked, every one within T + S; slowest 19,057 cycles (`sys_wait_evict_entries`, host held back on purpose), highest share of its bound 1.5e-5; under a one-bank storm 5,034 cycles (`sys_snoop_latency_one_bank_575982`); longest wait of a miss for a resource 5,115 cycles (`mut_tracker_evict_waiters`) | `make test`, checker `chx_tb_bound` |
 | an old miss waiting for a way while younger misses to its set stream | | 117 cycles, no younger miss done first (486 to 4,757 cycles and up to 84 younger misses first before the misses were served in turn) | `make test`, `sys_wait_set_ways` |
-| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 90 ps of slack | `make synth` |
-| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -140 ps, total -2,390 ps over 49 endpoints (tracker issue into the entry offers, read split mode register, tag pipe state write) | `make synth` |
-| cells, registers, area | | 550,083 cells, 99,160 registers, 138,064 um2, 81 RAM macros | `make synth` |
+| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 103 ps of slack | `make gatesim`, its synthesis |
+| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -92.8 ps, total -352 ps over 12 endpoints (read split mode register, tag pipe result into the tracker entries' issue, violation log overflow count) | `make gatesim`, its synthesis |
+| cells, registers, area | | 549,256 cells, 99,066 registers, 137,883 um2, 81 RAM macros | `make gatesim`, its synthesis |
 | unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | not met by the tracker, which misses WC setup by 45.5 ps on 2 endpoints (an input into the drain's busy and found flags) with every net routed, no DRC violation, hold met and an equivalent netlist. The other 7 units meet it on the final RTL. | `make pnr-unit` (figures per unit in `syn/README.rst`) |
 | whole design as one layout | | not completed: global routing reached with 3,310 tracks of overflow, detailed routing not reached (`syn/README.rst`) | `make pnr-unit PNR_UNIT=chx_dcoh` |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
