@@ -55,10 +55,12 @@ run_one() {
   done
 
   # Limit processor time, so a loaded machine gives a slower run rather than a failure, and keep
-  # a wall limit for a run that stops making progress
+  # a wall limit for a run that stops making progress. Builds and output stay on one thread,
+  # because the default takes one a core and triples the processor time of a test that runs
+  # beside many others.
   local wall_seconds=$((wall_factor * timeout_seconds)) cpu_times processor
-  local command=("$simulator" sim --threads 1 --timescale 1ns/1ps -f "$filelist" --top "$top"
-    --seed "$seed" "${words[@]}")
+  local command=("$simulator" sim --threads 1 --build-threads 1 --timescale 1ns/1ps
+    -f "$filelist" --top "$top" --seed "$seed" "${words[@]}")
   start=$SECONDS
   status=0
   echo "# cd $tree && ${command[*]}" >"$log"
