@@ -86,6 +86,7 @@ module chx_snoop_engine_ref
   snp_idx_t [ENTRIES-1:0] ahead_now;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0] held_back;
+  logic [ENTRIES-1:0] blocking;
 
   // Deferred actions performed this cycle, by the tracker or by the fill a snoop was folded into
   always_comb begin
@@ -210,16 +211,14 @@ module chx_snoop_engine_ref
     end
   end
 
-  // Find the snoops held back by an older one that is resolving or waiting at a busy bank
+  // Find the snoops held back by an older one that is resolving or waiting at a busy bank. The
+  // blocking set is formed once and masked per entry, which keeps the simulation cost linear.
   always_comb begin
+    for (int unsigned other = 0; other < ENTRIES; other++) begin
+      blocking[other] = in_bank_q[other] || (!resolved_q[other] && bank_stalled_i[bank_q[other]]);
+    end
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      held_back[entry] = 1'b0;
-      for (int unsigned other = 0; other < ENTRIES; other++) begin
-        if (older_q[entry][other] && (in_bank_q[other] ||
-            (!resolved_q[other] && bank_stalled_i[bank_q[other]]))) begin
-          held_back[entry] = 1'b1;
-        end
-      end
+      held_back[entry] = |(older_q[entry] & blocking);
     end
   end
 
