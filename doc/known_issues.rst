@@ -12,26 +12,24 @@ the requirements ask for but that has not been done is listed as well.
      - Reason
    * - Timing at 400 MHz
      - The full-size netlist before repair still has failing endpoints.
-       On the final RTL ``make synth`` gives a worst slack of -140 ps and a
-       total of -2,390 ps over 49 endpoints (550,083 cells), and the
-       estimate with layout wires meets the clock with 90 ps of slack. The
-       failing paths run from the tracker's issue logic (``apply_idx_q``)
-       into the entry offers and their refill turn (-140 ps, 20 endpoints),
-       from the read split's burst register into its new region mode
-       register (-121 ps, 2 endpoints), and inside the tag pipe from the
-       newer-hit flag and the tag queue count into the state write register
-       (-56 ps, 27 endpoints). The paths of the previous list were mended
-       in the RTL: the state write register no longer reaches the eviction
-       engine's entry registers, because the engine holds each allocation
-       for a cycle and the newer-hit bypass reads its own copy of the write
-       (-171 ps before), the write split no longer reaches the read split
-       queue, because the region mode is registered ahead of the split
-       (-73 ps before), and the tracker's arbiters move their pointer from
-       the registered grant (-30 ps before). The issue logic's paths into
-       the offers are new with the resource waiter change, which counts the
-       open evictions of each bank in front of the offers. This is the
-       second round of RTL repairs on the paths before repair, so the
-       remaining ones are listed here rather than worked on further. Slack
+       The synthesis of ``make gatesim`` at b82ffa8 gives a worst slack of
+       -92.8 ps and a total of -352 ps over 12 endpoints (549,256 cells),
+       and the estimate with layout wires meets the clock with 103 ps of
+       slack. The final RTL differs from b82ffa8 only in the tracker drain's
+       registered start lines and in the layout of the snoop response
+       order's source, and it was not synthesized whole again. The failing
+       paths run from the read split's burst queue into its region mode
+       register (-92.8 ps, 2 endpoints), from the bank result into the
+       tracker entries' issue view and from the tracker's arbiters into the
+       host request and the token offers (-41.8 ps, 9 endpoints), and from
+       the APB request into the violation log's overflow count (-41.7 ps, 1
+       endpoint). The last is new with the count of reports lost in the
+       queues, whose wider saturating sum the clearing write now reaches.
+       The earlier list (-140 ps over 49 endpoints at ce5c313) had the
+       tracker's issue logic into the entry offers and the tag pipe's state
+       write, which no longer fail. Two rounds of RTL repairs have been
+       made on the paths before repair, so the remaining ones are listed
+       here rather than worked on further. Slack
        before repair moves by up to a few hundred ps between runs, because
        the synthesis tool trades slack for area. Every unit meets setup and
        hold at both corners in its own layout (``syn/README.rst``). The
@@ -48,7 +46,7 @@ the requirements ask for but that has not been done is listed as well.
        ce5c313   -367        -65,532      771        5
        ========  ==========  ===========  =========  ============
 
-       On the final RTL (ce5c313) its worst paths run from the bank result
+       At ce5c313 its worst paths run from the bank result
        into the entries' issue view (-367 ps, 462 endpoints), which the
        resource waiter change lengthened, and from the host response into
        the entries and through the completion picked beside the arbiter

@@ -117,7 +117,9 @@ target that measured them.
 | the same on one data row, with partial-write misses to that row | at most 40 cycles | 36 cycles | `make test`, `sys_snoop_latency_one_row` |
 | the same with the snoops on one row and partial writes placed to close it, in turn on two rows | at most 40 cycles | 34 and 33 cycles | `make test`, `share_merge_rows`, `share_merge_alternate` |
 | the same with SnpCur at one a cycle, every response with data | at most 40 cycles | 8 cycles | `make test`, `sys_snpcur_storm` |
-| accelerator access, handshake to last R beat or B, every top-level test | at most T + S of `doc/interface.rst` | 154,345 accesses checked, every one within T + S; slowest 19,057 cycles (`sys_wait_evict_entries`, host held back on purpose), highest share of its bound 1.5e-5; under a one-bank storm 5,034 cycles (`sys_snoop_latency_one_bank_575982`); longest wait of a miss for a resource 5,115 cycles (`mut_tracker_evict_waiters`) | `make test`, checker `chx_tb_bound` |
+| the same with both banks answering, response credit withheld for 300 cycles and then returned | at most 40 cycles while credit is available | 30 cycles over 1,497 snoops, none answered before an older one | `make test`, `order_snoop_backlog` |
+| mode change of one region entry while misses to other lines keep evictions open, 60-cycle and 200-cycle host | completes while that traffic goes on | 1,666 and 2,114 cycles from the command to mode done | `make test`, `sys_mode_change_evicting`, `sys_mode_change_evicting_slow` |
+| accelerator access, handshake to last R beat or B, every top-level test | at most T + S of `doc/interface.rst` | 162,002 accesses checked, every one within T + S; slowest 19,057 cycles (`sys_wait_evict_entries`, host held back on purpose), highest share of its bound 1.5e-5; under a one-bank storm 5,034 cycles (`sys_snoop_latency_one_bank_575982`); longest wait of a miss for a resource 5,115 cycles (`mut_tracker_evict_waiters`) | `make test`, checker `chx_tb_bound` |
 | an old miss waiting for a way while younger misses to its set stream | | 117 cycles, no younger miss done first (486 to 4,757 cycles and up to 84 younger misses first before the misses were served in turn) | `make test`, `sys_wait_set_ways` |
 | clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 103 ps of slack | `make gatesim`, its synthesis |
 | clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -92.8 ps, total -352 ps over 12 endpoints (read split mode register, tag pipe result into the tracker entries' issue, violation log overflow count) | `make gatesim`, its synthesis |
@@ -131,10 +133,11 @@ The synthesis, layout and netlist figures were measured on the final RTL
 that of the final tree), except the whole-design layout, which ran on the
 RTL of the previous round.
 
-`make test` runs 230 tests, and all pass. One of them,
-`sys_snoop_latency_one_bank_575982`, is listed as known, because its slowest
-access sits near the test's own 5,000-cycle watchdog, so it passes or fails on
-a few cycles. `make coverage` runs every listed test under Verilator and
+`make test` runs 245 tests. All pass but `sys_stream_fill_single`, a listed
+known failure (the one-line streaming fill rate above).
+`sys_snoop_latency_one_bank_575982` is listed as known too, because its
+slowest access sits near the test's own 5,000-cycle watchdog, so it passes or
+fails on a few cycles. It passed in the last run. `make coverage` runs every listed test under Verilator and
 measured 99.6% of RTL lines (2,704 of 2,716) and 99.4% of branches (3,242 of
 3,262), 350 of 362 checker cover points and 126 of 159 functional bins, each
 item not hit listed with its reason in `dv/coverage/`. `make formal` proves 52
@@ -151,7 +154,7 @@ runs when those models last changed, and its three reserve model runs pass
 processor seconds in all, measured while the three chains shared the cores. A
 run confined to 2 processors was not completed on the final tree (see the
 known issues). The synthesizable RTL (`rtl/*.sv` and `rtl/common/*.sv`,
-without the bound checkers) has 9,984 lines without blank and comment-only
+without the bound checkers) has 9,993 lines without blank and comment-only
 lines, counted with `cat rtl/*.sv rtl/common/*.sv | grep -v '^\s*$' | grep -v
 '^\s*//' | wc -l`.
 
