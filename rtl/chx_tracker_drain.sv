@@ -62,7 +62,7 @@ module chx_tracker_drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_q <= '0;
-      found_q <= 1'b0;
+      found_q <= '0;
       busy_q  <= 1'b1;
       settle_valid_q <= '0;
       settle_line_q <= '0;

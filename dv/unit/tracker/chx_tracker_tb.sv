@@ -1125,7 +1125,8 @@ module chx_tracker_tb;
     // Monitor: eviction busy two cycles behind the snapshot; take a snapshot now and then
     check(evict_busy == snapshot_any[1], $sformatf(
           "eviction busy %0d, reference %0d", evict_busy, snapshot_any[1]));
-    evict_snapshot = ($urandom_range(0, 99) == 0);
+    // Take it on a fixed schedule, so the random stream of the stimulus stays as it was
+    evict_snapshot = ((cycle % 100) == 37);
     if (evict_snapshot) begin
       snapshots++;
       for (int unsigned index = 0; index < TRK_ENTRIES; index++) begin
