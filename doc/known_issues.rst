@@ -12,24 +12,19 @@ the requirements ask for but that has not been done is listed as well.
      - Reason
    * - Timing at 400 MHz
      - The full-size netlist before repair still has failing endpoints.
-       The synthesis of ``make gatesim`` at b82ffa8 gives a worst slack of
-       -92.8 ps and a total of -352 ps over 12 endpoints (549,256 cells),
-       and the estimate with layout wires meets the clock with 103 ps of
-       slack. The final RTL differs from b82ffa8 only in the tracker drain's
-       registered start lines and in the layout of the snoop response
-       order's source, and it was not synthesized whole again. The failing
-       paths run from the read split's burst queue into its region mode
-       register (-92.8 ps, 2 endpoints), from the bank result into the
-       tracker entries' issue view and from the tracker's arbiters into the
-       host request and the token offers (-41.8 ps, 9 endpoints), and from
-       the APB request into the violation log's overflow count (-41.7 ps, 1
-       endpoint). The last is new with the count of reports lost in the
-       queues, whose wider saturating sum the clearing write now reaches.
-       The earlier list (-140 ps over 49 endpoints at ce5c313) had the
-       tracker's issue logic into the entry offers and the tag pipe's state
-       write, which no longer fail. Two rounds of RTL repairs have been
-       made on the paths before repair, so the remaining ones are listed
-       here rather than worked on further. Slack
+       On the final RTL the synthesis of ``make gatesim`` gives a worst
+       slack of -61.8 ps and a total of -786 ps over 28 endpoints (549,389
+       cells), and the estimate with layout wires meets the clock with
+       110 ps of slack. The failing paths run inside the tag pipe from the
+       newer-hit flag into the state write register (-61.8 ps, 9
+       endpoints), from the tracker's issue logic (``apply_idx_q``) into the
+       token offers (-52.8 ps, 18 endpoints), and in the accelerator port
+       (-3.8 ps, 1 endpoint). A synthesis of b82ffa8, whose RTL differs only
+       in the tracker drain, gave -92.8 ps over 12 other endpoints, led by
+       the read split's region mode register and the violation log's
+       overflow count, so the list moves from run to run. Two rounds of
+       RTL repairs have been made on the paths before repair, so the
+       remaining ones are listed here rather than worked on further. Slack
        before repair moves by up to a few hundred ps between runs, because
        the synthesis tool trades slack for area. Every unit meets setup and
        hold at both corners in its own layout (``syn/README.rst``). The
@@ -50,8 +45,8 @@ the requirements ask for but that has not been done is listed as well.
        into the entries' issue view (-367 ps, 462 endpoints), which the
        resource waiter change lengthened, and from the host response into
        the entries and through the completion picked beside the arbiter
-       into the issue pick and the wake flag. Its layout nevertheless meets
-       setup with 22.9 ps to spare.
+       into the issue pick and the wake flag. Its layout of the final RTL
+       nevertheless meets setup with 7.3 ps to spare.
    * - Streaming fill rate of one-line reads
      - The requirement of 0.55 fills a cycle for streaming reads to distinct
        lines against a 200-cycle host is met by the burst patterns that the
@@ -83,15 +78,18 @@ the requirements ask for but that has not been done is listed as well.
      - ``chx_tracker`` passes its layout on the final RTL with its ports
        timed against its own clock tree, 430 ps for setup at WC and 250 ps
        for hold at BC (``make pnr-unit``, at 30% utilization; the tree is
-       given in ``syn/README.rst``). Setup at WC is met by 22.9 ps and hold
-       at BC by 20.0 ps, and hold repair adds 27,077 buffers. With the
-       latency at the late end of each tree, setup at WC misses by 22.1 ps
-       and hold at BC by 10.0 ps (``make pnr-timing``). Earlier layouts, at
-       150 ps, missed setup by up to 51.5 ps where the padding of a short
-       path landed on a long path that shares a net with it, so every change
-       to the tracker's input logic must be laid out again. The first
-       attempt, at the common 45% utilization, was stopped after 1 h 45 min
-       in global routing with no progress on its overflow.
+       given in ``syn/README.rst``). Setup at WC is met by 7.3 ps and hold
+       at BC by 19.8 ps. With the latency at the late end of each tree,
+       setup at WC misses by 25.7 ps on 16 endpoints and hold at BC by 9.3 ps
+       on 377 endpoints, and at the early end both are met (35.3 ps and
+       38.2 ps, ``make pnr-timing``). The margin is thin, and the layout of
+       the RTL before the drain's start lines were registered missed setup
+       at WC by 45.5 ps, so every change to the tracker's input logic must
+       be laid out again. Earlier layouts, at 150 ps, missed setup by up to
+       51.5 ps where the padding of a short path landed on a long path that
+       shares a net with it. The first attempt, at the common 45%
+       utilization, was stopped after 1 h 45 min in global routing with no
+       progress on its overflow.
    * - Whole design not laid out
      - The layout runs unit by unit (``syn/README.rst``), and every unit
        passes on the final RTL. One attempt at the whole design as a single
@@ -166,9 +164,19 @@ the requirements ask for but that has not been done is listed as well.
        offer refill in turn that the tests reached before the resource
        waiter change and no longer reach.
    * - CI time
-     - ``.ci/run`` on a clean clone of 140aa52 with an empty HOME passed in
-       2,065 s (34.4 minutes) on 8 cores, against the aim of 30 minutes (the
-       best clean run so far took 1,839 s, at 34fcbb6, with fewer tests). The
+     - The last ``.ci/run``, on a clean clone of c398b4c, took 3,611 s on 8
+       cores while unit layouts and netlist runs shared the machine, and its
+       coverage chain set that figure (testbench builds 2,210 s). It failed
+       in mutants and coverage, which were mended after it (see
+       ``README.md``), so it is no clean figure. The simulator now builds and
+       writes its output on one thread a test. With it,
+       ``sys_snoop_latency_one_bank`` took 188 processor seconds, against 479
+       in an earlier run on a more heavily loaded machine, so the two
+       figures are not a controlled comparison.
+       Before that, ``.ci/run`` on a clean clone of 140aa52 with an empty
+       HOME passed in 2,065 s (34.4 minutes) on 8 cores, against the aim of
+       30 minutes (the best clean run so far took 1,839 s, at 34fcbb6, with
+       fewer tests). The
        critical path is the coverage chain, whose testbench builds took
        1,647 s while the test and proof chains shared the cores at a load
        average of 40 to 60. The jobs used 15,849 processor seconds in all

@@ -121,25 +121,25 @@ target that measured them.
 | mode change of one region entry while misses to other lines keep evictions open, 60-cycle and 200-cycle host | completes while that traffic goes on | 1,666 and 2,114 cycles from the command to mode done | `make test`, `sys_mode_change_evicting`, `sys_mode_change_evicting_slow` |
 | accelerator access, handshake to last R beat or B, every top-level test | at most T + S of `doc/interface.rst` | 162,002 accesses checked, every one within T + S; slowest 19,057 cycles (`sys_wait_evict_entries`, host held back on purpose), highest share of its bound 1.5e-5; under a one-bank storm 5,034 cycles (`sys_snoop_latency_one_bank_575982`); longest wait of a miss for a resource 5,115 cycles (`mut_tracker_evict_waiters`) | `make test`, checker `chx_tb_bound` |
 | an old miss waiting for a way while younger misses to its set stream | | 117 cycles, no younger miss done first (486 to 4,757 cycles and up to 84 younger misses first before the misses were served in turn) | `make test`, `sys_wait_set_ways` |
-| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 103 ps of slack | `make gatesim`, its synthesis |
-| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -92.8 ps, total -352 ps over 12 endpoints (read split mode register, tag pipe result into the tracker entries' issue, violation log overflow count) | `make gatesim`, its synthesis |
-| cells, registers, area | | 549,256 cells, 99,066 registers, 137,883 um2, 81 RAM macros | `make gatesim`, its synthesis |
-| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | not met by the tracker, which misses WC setup by 45.5 ps on 2 endpoints (an input into the drain's busy and found flags) with every net routed, no DRC violation, hold met and an equivalent netlist. The other 7 units meet it on the final RTL. | `make pnr-unit` (figures per unit in `syn/README.rst`) |
+| clock, slow corner, synthesis estimate with layout wires | 400 MHz (2,500 ps) | met, 110 ps of slack | `make gatesim`, its synthesis |
+| clock, slow corner, netlist before repair | 400 MHz (2,500 ps) | not met, worst slack -61.8 ps, total -786 ps over 28 endpoints (tag pipe state write, tracker issue into the token offers, one accelerator port path) | `make gatesim`, its synthesis |
+| cells, registers, area | | 549,389 cells, 99,149 registers, 137,944 um2, 81 RAM macros | `make gatesim`, its synthesis |
+| unit layouts, WC and BC corners, 400 MHz | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met by all 8 units on the final RTL; least margin the tracker, 7.3 ps of WC setup with its ports timed against its own clock tree | `make pnr-unit`, `make pnr-timing` (figures per unit in `syn/README.rst`) |
 | whole design as one layout | | not completed: global routing reached with 3,310 tracks of overflow, detailed routing not reached (`syn/README.rst`) | `make pnr-unit PNR_UNIT=chx_dcoh` |
 | synthesized netlist, smoke test and reset from unknown values | pass | pass | `make gatesim` |
 
-The synthesis, layout and netlist figures were measured on the final RTL
-(the unit layouts on the commits that `syn/README.rst` gives, whose RTL is
-that of the final tree), except the whole-design layout, which ran on the
-RTL of the previous round.
+The unit layouts were measured on the commits that `syn/README.rst` gives,
+and the synthesis and netlist figures on the final tree. The whole-design
+layout ran on the RTL of the previous round.
 
 `make test` runs 245 tests. All pass but `sys_stream_fill_single`, a listed
 known failure (the one-line streaming fill rate above).
 `sys_snoop_latency_one_bank_575982` is listed as known too, because its
 slowest access sits near the test's own 5,000-cycle watchdog, so it passes or
-fails on a few cycles. It passed in the last run. `make coverage` runs every listed test under Verilator and
-measured 99.6% of RTL lines (2,704 of 2,716) and 99.4% of branches (3,242 of
-3,262), 350 of 362 checker cover points and 126 of 159 functional bins, each
+fails on a few cycles. It passed in the last run.
+
+`make coverage` runs every listed test under Verilator and measured 99.6% of RTL lines (2,731 of 2,743) and 99.4% of branches (3,278 of
+3,298), 370 of 383 checker cover points and 127 of 159 functional bins, each
 item not hit listed with its reason in `dv/coverage/`. `make formal` proves 52
 tasks, three of them bounded, at the reduced sizes given in
 [formal/README.rst](formal/README.rst), and the known issues say which
@@ -149,11 +149,19 @@ and the other is waived with its reason. `make model` passed its 16 earlier
 runs when those models last changed, and its three reserve model runs pass
 (`doc/protocol_model.rst`).
 
-`.ci/run` on a clean clone of 140aa52 with an empty HOME passed in 2,065 s
-(34.4 minutes) on 8 cores, over the half-hour aim; its jobs used 15,849
-processor seconds in all, measured while the three chains shared the cores. A
-run confined to 2 processors was not completed on the final tree (see the
-known issues). The synthesizable RTL (`rtl/*.sv` and `rtl/common/*.sv`,
+`.ci/run` on a clean clone of c398b4c with an empty HOME took 3,611 s on 8
+cores that unit layouts and netlist runs shared (load 22 to 35). Lint, test,
+elab and formal passed. Mutants and coverage failed, and both were mended
+after the run. One mutant (`m16`) survived because a new line made its old
+text match the reset value first. Under Verilator the tracker unit test
+`tracker_snoop_list` drew too few evictions, and two reasons of
+`dv/coverage/` were out of date.
+After the mends, `m16` is killed by its test, `tracker_snoop_list` passes
+under both simulators, and the coverage report passes on that run's merged
+data. The whole `.ci/run` was not repeated. A run confined to 2 processors was
+not made (see the known issues).
+
+The synthesizable RTL (`rtl/*.sv` and `rtl/common/*.sv`,
 without the bound checkers) has 9,993 lines without blank and comment-only
 lines, counted with `cat rtl/*.sv rtl/common/*.sv | grep -v '^\s*$' | grep -v
 '^\s*//' | wc -l`.
@@ -162,7 +170,6 @@ Release 1.0 is not claimed. While snoops wait at both banks, a new read or
 write, or a write that may merge, can be held back without a bound at the bank
 arbiter and the write data buffer port. The completion bound is proved for
 read-type tracker entries only, the tracker's progress is proved bounded and
-on a model, the netlist before repair still misses the clock, the tracker's
-layout of the final RTL misses setup, and the whole design has not been laid
-out as one. The open items are in
+on a model, the netlist before repair still misses the clock, and the whole
+design has not been laid out as one. The open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
